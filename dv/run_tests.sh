@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Builds the testbenches and runs the tests listed in dv/tb/*/tests.txt in parallel.
+# Usage: dv/run_tests.sh BUILD [TB [TEST]]
+set -u
+build=${1:-build}
+only_tb=${2:-}
+only_test=${3:-}
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIME_LIMIT:-3000}
+mkdir -p "$build/logs"
+
+tbs=()
+for list in dv/tb/*/tests.txt; do
+  tb=$(basename "$(dirname "$list")")
+  [[ -n $only_tb && $tb != "$only_tb" ]] && continue
+  tbs+=("$tb")
+done
+if [[ ${#tbs[@]} -eq 0 ]]; then
+  echo "no testbench found"
+  exit 1
+fi
+
+# BUILD
+build_failed=()
+for tb in "${tbs[@]}"; do
+  if ! make --no-print-directory tb TB="$tb" BUILD="$build" JOBS="$jobs" > "$build/logs/build_$tb.log" 2>&1; then
+    build_failed+=("$tb")
+    echo "BUILD FAILED: $tb (see $build/logs/build_$tb.log)"
+    tail -20 "$build/logs/build_$tb.log"
+  fi
+done
+
+# TEST LIST
+jobfile="$build/logs/jobs.txt"
+: > "$jobfile"
+for tb in "${tbs[@]}"; do
+  while read -r first rest; do
+    [[ -z $first || $first == \#* ]] && continue
+    kind=pass
+    if [[ $first == xfail ]]; then
+      kind=xfail
+      read -r first rest <<< "$rest"
+    fi
+    [[ -n $only_test && $first != "$only_test" ]] && continue
+    printf '%s %s %s %s\n' "$kind" "$tb" "$first" "$rest" >> "$jobfile"
+  done < "dv/tb/$tb/tests.txt"
+done
+
+run_one() {
+  local build=$1 limit=$2 kind=$3 tb=$4 name=$5
+  shift 5
+  local log="$build/logs/$tb.$name.log" rc
+  if [[ ! -x $build/$tb/Vtb ]]; then
+    echo "$kind $tb $name 1" ; echo "no binary" > "$log"; return
+  fi
+  local seed
+  seed=$(printf '%s' "$tb.$name" | cksum | cut -d' ' -f1)
+  timeout "$limit" "$build/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000000 + 1)) "$@" > "$log" 2>&1
+  rc=$?
+  if [[ $rc -eq 0 ]] && ! tail -1 "$log" | grep -qx 'PASS'; then
+    rc=1
+  fi
+  echo "$kind $tb $name $rc"
+}
+export -f run_one
+
+results="$build/logs/results.txt"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$limit" < "$jobfile" > "$results"
+
+# SUMMARY
+passed=0; failed=0; known=0
+while read -r kind tb name rc; do
+  if [[ $kind == xfail ]]; then
+    known=$((known + 1))
+    if [[ $rc -eq 0 ]]; then echo "KNOWN ISSUE NOW PASSES: $tb.$name"; else echo "known issue: $tb.$name"; fi
+  elif [[ $rc -eq 0 ]]; then
+    passed=$((passed + 1)); echo "ok: $tb.$name"
+  else
+    failed=$((failed + 1)); echo "FAILED: $tb.$name (see $build/logs/$tb.$name.log)"
+    tail -5 "$build/logs/$tb.$name.log"
+  fi
+done < <(sort "$results")
+failed=$((failed + ${#build_failed[@]}))
+echo "known issues run: $known"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]
