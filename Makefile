@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab tb run clean
+.PHONY: all lint test elab synth tb run clean
 
 all: lint test elab
 
@@ -21,6 +21,16 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
+# SYNTHESIS AND TIMING (OpenROAD flow, ASAP7, outside the repository tree)
+SYNTH_DIR ?= $(abspath $(BUILD))/synth
+synth:
+	mkdir -p $(SYNTH_DIR)
+	syn/flist.sh $(RTL_F) > $(SYNTH_DIR)/synth_files.txt
+	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  APD_ROOT=$(CURDIR) APD_BUILD=$(SYNTH_DIR) NUM_CORES=$(JOBS) WORK_HOME=$(SYNTH_DIR) synth
+	SYNTH_DIR=$(SYNTH_DIR) APD_ROOT=$(CURDIR) sta -exit syn/sta.tcl | tee $(SYNTH_DIR)/timing.rpt
+	python3 syn/report.py $(SYNTH_DIR)
+
 # TESTS
 test:
 	dv/run_tests.sh $(BUILD)
@@ -28,10 +38,15 @@ test:
 # ONE TESTBENCH
 ifdef TB
 include dv/tb/$(TB)/build.mk
-SIM_F    := $(if $(filter rtl/apd.f,$(FLIST)),,rtl/common/common.f) rtl/macro_models/macro_models.f
+# Every unit package is compiled into every testbench, because bound checkers may use them.
+UNIT_FS  := $(filter-out rtl/common/common.f rtl/macro_models/macro_models.f,$(wildcard rtl/*/*.f))
+TB_FILES := $(shell { syn/flist.sh rtl/common/common.f; \
+              for f in $(UNIT_FS); do syn/flist.sh $$f | grep '_pkg\.sv$$'; done; \
+              for f in $(FLIST); do syn/flist.sh $$f; done; \
+              syn/flist.sh rtl/macro_models/macro_models.f; } | awk '!seen[$$0]++')
 TB_DIR   := $(BUILD)/$(TB)
 TB_BIN   := $(TB_DIR)/Vtb
-TB_SRCS  := $(shell cat $(SIM_F) $(FLIST) rtl/*/*.f 2>/dev/null | grep -v '^-') $(wildcard dv/checkers/*.sv) $(CPP) \
+TB_SRCS  := $(TB_FILES) rtl/apd.f $(wildcard rtl/*/*.f) $(wildcard dv/checkers/*.sv) $(CPP) \
             $(wildcard dv/tb/$(TB)/*) $(wildcard dv/harness/*) $(wildcard dv/models/*)
 VFLAGS   := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O3 --top-module $(TOP) \
@@ -43,7 +58,7 @@ tb: $(TB_BIN)
 $(TB_BIN): $(TB_SRCS)
 	mkdir -p $(TB_DIR)
 	$(VERILATOR) $(VFLAGS) --Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN)) \
-	  $(addprefix -f ,$(SIM_F) $(FLIST)) $(wildcard dv/checkers/*.sv) $(TB_SV) $(abspath $(CPP)) \
+	  $(TB_FILES) $(wildcard dv/checkers/*.sv) $(TB_SV) $(abspath $(CPP)) \
 	  > $(TB_DIR)/build.log 2>&1 || { tail -40 $(TB_DIR)/build.log; exit 1; }
 
 run: $(TB_BIN)

@@ -1,0 +1,476 @@
+Symbol synchronizer
+===================
+
+The symbol synchronizer (``apd_symsync``) owns the symbol timing NCO, which
+produces every half-symbol strobe in the receiver. Two loops steer that NCO.
+From CODE_PULLIN to CARRIER_TRACK a noncoherent half-symbol timing loop uses
+short early and late windows on the complex prompt. In SYMBOL_SYNC and
+DATA_VALID a data-transition tracking loop (DTTL) on the in-phase prompt takes
+over. The DTTL side also resolves the half-symbol ambiguity, holds the soft
+symbol amplitude and delivers one 6-bit soft symbol per symbol.
+
+The unit works once per baseband sample. Window accumulation and the strobe take
+one cycle of the slot, and the loop updates finish within the next three
+slots.
+
+Ports
+-----
+
+============================================ ====== ======================= ==========================================
+Port                                         Dir    Type                    Use
+============================================ ====== ======================= ==========================================
+``clk``                                      in     logic                   333.33 MHz
+``rst_n``                                    in     logic                   asynchronous, active low
+``carrier_symsync_prompt``                   in     ``prompt_t``            despread prompt, one valid per slot
+``hostif_symsync_cfg``                       in     ``symsync_cfg_t``       active configuration
+``supervisor_symsync_ctrl``                  in     ``sup_ctrl_t``          receive state, entry, DTTL restart
+``symsync_chain_hsym``                       out    ``hsym_t``              half-symbol strobe and ``second``
+``symsync_hostif_symbol``                    out    ``symbol_t``            soft symbol, DATA_VALID only
+``symsync_supervisor_timing_settled``        out    logic                   level
+``symsync_supervisor_no_transition``         out    logic                   level
+``symsync_supervisor_lock``                  out    logic                   level, DTTL lock
+``symsync_supervisor_resolved``              out    logic                   level, ambiguity resolved
+``symsync_hostif_status``                    out    ``symsync_status_t``    status fields
+============================================ ====== ======================= ==========================================
+
+The data stream is ``prompt.re``. We assume that carrier recovery puts the
+BPSK data on the real part once the Costas loop has locked.
+
+Modes
+-----
+
+The unit decodes its mode from ``sup_ctrl.state``. ``fast_reacq`` changes
+nothing here.
+
+================================ =============================================================
+State                            Behaviour
+================================ =============================================================
+IDLE to PN_VERIFY                NCO free-runs at ``hsym_rate``, loop integrator and offset at zero
+CODE_PULLIN                      noncoherent loop, window scan, no-transition detection
+CARRIER_SWEEP, CARRIER_VERIFY    noncoherent loop, or free-running if no transitions were found
+CARRIER_TRACK                    as above, and the amplitude loop runs
+SYMBOL_SYNC                      DTTL, amplitude loop, lock metric, ambiguity resolver
+DATA_VALID                       as SYMBOL_SYNC, and soft symbols on ``symsync_hostif_symbol``
+================================ =============================================================
+
+Strobes are produced in every state. The loop integrator is cleared on entry to
+CODE_PULLIN, so the NCO starts from ``hsym_rate``. It is carried from
+CARRIER_TRACK into SYMBOL_SYNC, which keeps the rate continuous when the DTTL
+takes over. The amplitude loop starts in CARRIER_TRACK so that its gain has
+settled when the DTTL needs it.
+
+A pulse on ``sup_ctrl.dttl_restart`` clears the DTTL lock average, the
+ambiguity blocks and resolution, and the loop integrator and offset. The NCO
+phase, ``mid_parity`` and the amplitude gain are kept.
+
+Timing NCO and strobe rule
+--------------------------
+
+The NCO phase is a 32-bit unsigned fraction of a half-symbol and wraps by
+design. For every prompt sample *n*
+
+.. code-block:: text
+
+   increment(n) = hsym_rate - offset(n)
+   sum(n)       = phase(n-1) + increment(n) + step(n)      (33 bits)
+   phase(n)     = sum(n) mod 2^32
+   strobe(n)    = sum(n) >= 2^32
+
+``offset`` is the loop output, clamped to ``±(hsym_rate >> 2)`` so the
+increment is always positive. ``step`` is zero except after a window scan
+decision (see below). Both are taken when the prompt valid arrives, so a loop
+update that completes later applies from the next sample. The increment of the
+first sample after reset is zero.
+
+We call ``phase(n-1)``, the phase before the sample is added, the position of
+sample *n*. A half-symbol then contains exactly the samples whose positions lie
+in one turn ``[0, 2^32)``, and the strobe marks the last of them.
+
+``symsync_chain_hsym.valid`` is asserted one cycle after the prompt valid of a
+strobe sample. A parity bit toggles on every strobe. ``second`` is asserted
+when the parity of the half-symbol that ended differs from ``mid_parity``, the
+parity of first halves chosen by the ambiguity resolver, so ``second``
+alternates for as long as ``mid_parity`` holds.
+
+The supported range of ``hsym_rate`` is ``2^20`` to ``2^28`` (16 to 4096
+samples per half-symbol, about 2.5 to 650 ksym/s).
+
+Windows
+-------
+
+Every window is a range of sample positions relative to a half-symbol boundary
+at position 0. A sample belongs to a window when its position, less the window
+start and taken modulo ``2^32``, is below the window width. The window closes on
+a member sample whose successor leaves the range or wraps into the next one.
+
+With ``quarter = min(12 * hsym_rate, 2^30)`` (a quarter of a 48-sample window)
+and ``mid = 2^(32 - dttl_window)``, the windows are:
+
+========== ============================= =========================================
+Window     Positions                     Use
+========== ============================= =========================================
+A          ``[-3 quarter, -quarter)``    noncoherent, complex
+B1         ``[-quarter, 0)``             noncoherent, complex, closes on the strobe
+B2         ``[0, quarter)``              noncoherent, complex
+C          ``[quarter, 3 quarter)``      noncoherent, complex
+I          ``[0, 2^32)``                 DTTL in-phase arm, closes on the strobe
+M          ``[-mid/2, mid/2)``           DTTL mid-phase arm
+H          ``[-2^31, 2^31)``             full-width mid-phase arm for the lock metric
+========== ============================= =========================================
+
+The early window is E = A + B1 + B2 and the late window is L = B1 + B2 + C. Both
+span 48 nominal samples or one half-symbol, whichever is shorter. At 216 ksym/s
+C of one boundary and A of the next cover the same samples and close on the
+same sample. Each segment therefore has its own accumulator, and when C closes
+the unit records A, B1 and B2 from their holds as they were before that sample.
+
+Noncoherent timing loop
+-----------------------
+
+The loop is needed before carrier lock, when the residual carrier can turn by
+180 degrees within a long half-symbol. We keep every coherent sum within 48
+samples and place the windows around the boundary, because a transition in a
+coherent window centred at *c* lowers its energy in proportion to the square of
+its distance from *c*. Neither carrier phase nor the ambiguity enters.
+
+When C closes, the processor forms E, L, S = P + Q and D = P - Q, where
+P = A + B1 and Q = B2 + C are the ``3w/4`` samples on either side of the
+boundary. The eight real components are shifted right by a
+common amount so that the largest magnitude fits in 15 bits. One multiplier
+then forms four energies and one divider two ratios:
+
+.. code-block:: text
+
+   energy_early = E.re^2 + E.im^2        energy_sum        = S.re^2 + S.im^2
+   energy_late  = L.re^2 + L.im^2        energy_difference = D.re^2 + D.im^2
+   error        = (energy_early - energy_late) / (energy_early + energy_late)
+   ratio        = (energy_difference - energy_sum) / (energy_difference + energy_sum)
+
+Both quotients are Q1.15, formed by a restoring divider to 15 fraction bits
+with truncation. A quotient is 0 when both energies are zero and ``±32767``
+when one of them is zero.
+
+``error`` is positive when the strobe is early. For a single transition *t*
+samples after the boundary and a window of *w* samples it is about ``8t/w``
+near lock, with a sign-correct range of ``±3w/4``. Boundaries without a
+transition give zero mean error.
+
+``ratio`` equals ``-2 Re(P Q*) / (|P|^2 + |Q|^2)``. It is near +1 for a transition, near -1
+without one and zero mean on noise, and it does not depend on the signal
+level.
+
+Window scan
+~~~~~~~~~~~
+
+Below about 140 ksym/s a half-symbol is longer than the capture range, and a
+boundary that falls between the windows gives no error. The boundaries are
+therefore taken in blocks of ``scan_len``, and the ratios of a block are summed
+in a 28-bit register. A block whose sum is zero or less is a block without
+transitions. After such a block the NCO takes a step of ``2 quarter`` (half a
+window), which can end that half-symbol early. The Latency table gives the
+sample that takes the step. Scans run only while the noncoherent loop steers
+the NCO.
+
+No-transition detection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In CODE_PULLIN the unit adds ``scan_len`` to a counter for every block without
+transitions and clears it on a block with transitions. When the counter reaches
+``notrans_len``, ``symsync_supervisor_no_transition`` is asserted. The flag
+holds until the state leaves the range CODE_PULLIN to CARRIER_TRACK. While it is
+set the loop is held at zero offset, scans stop and the NCO free-runs at
+``hsym_rate``.
+
+``notrans_len`` must cover a whole scan of the half-symbol, that is at least
+``scan_len * ceil(2^31 / quarter)`` half-symbols. Otherwise a slow signal with
+data can be taken for a carrier without data.
+
+Settling
+~~~~~~~~
+
+The error is averaged per boundary in a register with 8 extra fraction bits,
+``average += ((error << 8) - average) >>> 7``. A counter advances on each
+boundary while the magnitude of the average is below ``settle_thresh`` and the
+last block had transitions, and is cleared otherwise.
+``symsync_supervisor_timing_settled`` is asserted while the counter is at
+least ``settle_len``, and only in CODE_PULLIN to CARRIER_TRACK.
+
+Loop filter
+-----------
+
+Both loops share one second-order filter, updated once per boundary with a
+16-bit signed error word ``e`` (positive means the strobe is early):
+
+.. code-block:: text
+
+   proportional = clamp((e <<< 16) >>> kp_shift, ±(hsym_rate >> 2))
+   integrator   = clamp(integrator + ((e <<< 16) >>> ki_shift), ±(hsym_rate >> 2))
+   offset       = clamp(integrator + proportional, ±(hsym_rate >> 2))
+
+The shifts are ``timing_kp_shift`` and ``timing_ki_shift`` in the noncoherent
+loop and ``dttl_kp_shift`` and ``dttl_ki_shift`` in the DTTL. For an error word
+slope of *s* LSB per sample of timing offset and *N* samples per half-symbol,
+the proportional gain per update is ``s N^2 2^-(kp_shift + 16)`` and the
+integral gain is ``s N^2 2^-(ki_shift + 16)``, both in samples of correction per
+sample of offset. The noncoherent slope is about 4096 per sample at 48-sample
+windows with random data. The DTTL slope is about ``12 amp_ref / N``.
+
+DTTL
+----
+
+The in-phase arms accumulate ``prompt.re`` over the windows I, M and H. Each arm
+sum is shifted right by ``arm_shift`` and saturated to ``±(2^19 - 1)`` before
+use (the arm word). At the strobe that closes I(k+1) the DTTL has I(k), I(k+1)
+and the M and H words of the boundary between them. A transition is taken when
+the signs of I(k) and I(k+1) differ, and then
+
+.. code-block:: text
+
+   e = sat16((gain * (I(k) < 0 ? -M(k) : M(k))) >>> 12)
+
+Without a transition ``e`` is zero. ``gain`` is the amplitude gain below, so
+``e`` is in units of 1/16 soft-symbol LSB.
+
+Lock metric
+~~~~~~~~~~~
+
+The lock metric compares the in-phase arm with the full-width mid-phase arm.
+At correct timing H straddles a transition at three boundaries in four and
+nearly cancels, while I does not. At half a half-symbol of offset the roles are
+swapped.
+
+.. code-block:: text
+
+   x      = sat16((gain * sat20(|I(k+1)| - |H(k)|)) >>> 12)
+   metric = metric + ((x << 8) - metric) >>> lock_shift      (8 fraction bits)
+
+At high C/N0 with random data the metric settles near ``6 amp_ref`` and falls
+to zero at a quarter half-symbol of offset. At 60 dB-Hz and 216 ksym/s it
+settles near 60 for ``amp_ref = 16``. ``symsync_supervisor_lock`` is asserted
+while ``metric >= lock_thresh`` (signed) in SYMBOL_SYNC and DATA_VALID. The
+metric is cleared outside those states and by a DTTL restart.
+
+Ambiguity resolver
+------------------
+
+Bi-phase-L always has a transition in mid-symbol and only sometimes at the
+symbol boundary. While lock is asserted, the DTTL transitions are counted
+separately for boundaries after even and after odd half-symbols, over blocks of
+``2 ambig_len`` boundaries. A block is decisive when the two counts differ by
+at least ``ambig_margin``, and its winner is the parity with more transitions
+(even on a tie).
+
+* Unresolved, a decisive block sets ``mid_parity`` to the winner and asserts
+  ``symsync_supervisor_resolved``.
+* Resolved, a decisive block for the other parity drops
+  ``symsync_supervisor_resolved`` and keeps ``mid_parity``. The next decisive
+  block sets both again.
+* A block that is not decisive changes nothing.
+
+The margin is set from the hard-decision error probability *p* of one
+half-symbol. A true transition is then seen with probability
+``P = 1 - 2p(1 - p)``. On idle fill both counts have mean ``N P`` for
+``N = ambig_len``, and their difference has a standard deviation of
+``sqrt(2 N P (1 - P))``. We set ``ambig_margin`` to at least five of these
+deviations, which keeps a false resolution on idle fill below 1e-6 per block.
+With random data the lead is ``N (P - 1/2)``, and *N* is chosen so that this
+exceeds the margin by at least two deviations. At 60 dB-Hz and 216 ksym/s
+(``p = 0.016``) a block of 64 symbols has a deviation of 2 and a lead of 30.
+At 51.3 dB-Hz (``p = 0.21``) the same rule gives 1024 symbols and a margin of
+105.
+
+With constant data (idle fill) every boundary has a transition, both counts
+are equal and no block is decisive. The resolver therefore never resolves on
+idle fill, and a resolution made on random data survives it. A half-symbol slip
+is detected within two blocks, and the symbols delivered in between are
+wrong. Losing lock restarts the block. Leaving SYMBOL_SYNC and DATA_VALID, or a
+DTTL restart, clears the resolution.
+
+Amplitude and soft symbols
+--------------------------
+
+The amplitude gain ``gain`` is unsigned U0.16, the upper 16 bits of a 24-bit
+U0.24 register that resets to ``2^-8``. On every strobe from CARRIER_TRACK on
+
+.. code-block:: text
+
+   level    = min(255, (gain * |I(k+1)|) >> 15)
+   register = sat[2^8, 2^24 - 1](register + (((amp_ref - level) <<< 8) >>> amp_shift))
+
+so the mean of ``level`` is held at ``amp_ref``. With antipodal halves this is
+the mean soft magnitude. On a strobe that ends a second half in DATA_VALID
+
+.. code-block:: text
+
+   difference = sat20(I(k) - I(k+1))                 (arm words, first minus second)
+   symbol     = sat[-31, 31]((gain * difference + 2^15) >>> 16)
+
+All products of one strobe use the gain from before that strobe's update. The
+symbol is positive when the first half was positive on the in-phase prompt.
+The range is symmetric, so -32 never occurs. ``symsync_hostif_symbol.valid`` is
+asserted exactly 8 cycles after ``symsync_chain_hsym.valid`` with ``second``,
+and only if the state was DATA_VALID in the cycle of the strobe.
+
+Status
+------
+
+================== ====== ===============================================
+Field              Bits   Content
+================== ====== ===============================================
+``gain``           16     amplitude gain, U0.16
+``lock_metric``    16     DTTL lock average, signed, 1/16 soft LSB
+``timing_error``   16     averaged noncoherent error, signed Q1.15
+``count_even``     12     transitions after even half-symbols, last block
+``count_odd``      12     transitions after odd half-symbols, last block
+``mid_parity``     1      parity of first halves
+================== ====== ===============================================
+
+Fixed-point formats
+-------------------
+
+================================ ======================== ============ ============================
+Quantity                         Format                   Overflow     Quantization
+================================ ======================== ============ ============================
+NCO phase                        U0.32 half-symbol        wraps        2^-32 half-symbol
+Segment sums A, B1, B2, C        S24 prompt units         saturates    exact
+E, L, P, Q after shift           S16                      by design    2^-15 of the largest
+Energies                         U33                      none         exact
+Timing error, transition ratio   S1.15                    saturates    2^-15, truncated
+Block ratio sum                  S28                      none         2^-15
+Timing error average             S1.23                    none         2^-23, truncated
+Loop integrator and offset       S32, 2^-32 hsym/sample   saturates    2^-32 hsym/sample
+In-phase arms I, M, H            S30 prompt units         saturates    exact
+Arm words                        S20                      saturates    2^arm_shift prompt units
+Amplitude register               U0.24                    saturates    2^-24
+DTTL error word                  S16, 1/16 soft LSB       saturates    truncated
+Lock metric                      S16.8, 1/16 soft LSB     saturates    truncated
+Soft symbol                      S6, range ±31            saturates    rounded, ±0.5 LSB
+================================ ======================== ============ ============================
+
+Quantization budget
+~~~~~~~~~~~~~~~~~~~
+
+* The 32-bit NCO sets the rate to 2e-9 of a half-symbol per sample, and the
+  integrator removes the rest.
+* The common shift keeps at least 14 magnitude bits of the largest window
+  component, about 80 dB below the window energy. This is well under the noise
+  of any window that carries timing information.
+* The divider truncates below 2^-15 of full scale, a timing bias under 0.001
+  sample at 216 ksym/s.
+* ``arm_shift`` is chosen so that a half-symbol arm word is near 2^12 (4 at
+  216 ksym/s for a prompt amplitude of 2^11, plus one per doubling of the
+  half-symbol). The arm truncation noise is then 2^-24 of the signal power, far
+  below the noise at any usable C/N0, and the gain settles near 2^-8.6 with a
+  resolution better than 1%.
+* The soft symbol rounding adds 1/12 LSB² against a signal near ``amp_ref``
+  LSB. At ``amp_ref = 16`` this is 35 dB below the signal, and the 6-bit
+  saturation clips about 1% of symbols at Es/N0 = 3 dB.
+
+Latency
+-------
+
+=================================================== =============================================
+Event                                               Timing
+=================================================== =============================================
+Prompt valid to ``symsync_chain_hsym.valid``        1 cycle
+Strobe to ``symsync_hostif_symbol.valid``           8 cycles
+Noncoherent update, sample *n* closes C             new offset used from sample *n* + 5
+DTTL update, strobe on sample *n*                   new offset used from sample *n* + 2
+Scan decision on the boundary closed at sample *n*  step taken by sample *n* + 5
+=================================================== =============================================
+
+Settings at the design point
+----------------------------
+
+The first top-level test runs at 216 ksym/s, 3.08 Mchip/s and 60 dB-Hz, with
+48.225 samples per half-symbol. ``arm_shift`` assumes a prompt signal
+amplitude near 2^11 per sample.
+
+=================== =============== ==============================================
+Field               Value           Note
+=================== =============== ==============================================
+``hsym_rate``       89060442        2 x 216e3 / 20.8333e6 x 2^32
+``timing_kp_shift`` 14              proportional gain about 0.009 per update
+``timing_ki_shift`` 22              integral gain about 3.5e-5 per update
+``dttl_kp_shift``   5               proportional gain about 0.004 per update
+``dttl_ki_shift``   14              integral gain about 8e-6 per update
+``dttl_window``     2               mid-phase window of a quarter half-symbol
+``arm_shift``       4
+``settle_len``      256             half-symbols
+``settle_thresh``   4915            0.15
+``scan_len``        64              half-symbols
+``notrans_len``     512             half-symbols
+``lock_shift``      8
+``lock_thresh``     16              1/16 soft LSB
+``ambig_len``       64              symbols
+``ambig_margin``    16
+``amp_ref``         16              soft LSB
+``amp_shift``       3
+=================== =============== ==============================================
+
+At 60 ksym/s ``timing_kp_shift``, ``timing_ki_shift`` and ``arm_shift`` are
+16, 22 and 6, and at 30 ksym/s they are 18, 26 and 7. ``notrans_len`` rises to
+4096 and 8192 there to cover the scan.
+
+Implementation
+--------------
+
+The unit was synthesized alone in the ASAP7 flow and taken to floorplan with a
+3.0 ns clock and 300 ps of input and output delay. It maps to 26,800 cells
+(3,395 µm²), 2,170 of them flops. Before placement the worst setup slack is
++1.21 ns, on the path from ``hsym_rate`` through the offset clamp of the loop
+filter. Placement and routing were not run.
+
+Verification
+------------
+
+The unit testbench (``dv/tb/symsync_smoke``) drives ``apd_symsync`` with a
+prompt stream generated in C++. It holds Bi-phase-L data at a known boundary
+offset with AWGN at the stated C/N0 and a residual carrier before carrier
+lock, and it steps the receive state itself. Every expected value comes from
+the stimulus. Strobe error is the distance in samples from the end of a strobe
+sample to the nearest true boundary. The sign check allows three times the
+coherent BPSK error count plus four standard deviations. All runs below are at
+60 dB-Hz with the design-point settings unless stated.
+
+======================== ==================================== ========= ========= ========== ========= ========
+Test                     Case                                 Settled   Error     DTTL lock  Error      Sign
+                                                              (hsym)    pull-in   and reso-  data       errors
+                                                                        (samples) lution     (samples)  /2000
+                                                                                  (hsym)
+======================== ==================================== ========= ========= ========== ========= ========
+chain_offset_000 to 875  offsets 0 to 7/8 of a half-symbol    340-713   0.28-1.36 192-224    0.56-0.77  1-5
+chain_doppler_60k        +60 kHz before carrier lock          403       0.63      207        0.69       8
+chain_60ksym_doppler     60 ksym/s, +60 kHz                   659       1.78      182        1.31       0
+chain_30ksym_doppler     30 ksym/s, +60 kHz, scan needed      978       1.42      182        1.76       0
+======================== ==================================== ========= ========= ========== ========= ========
+
+======================== ======================================================================
+Test                     Result
+======================== ======================================================================
+idle_fill                no resolution over 40 blocks of idle fill, resolved 178 half-symbols
+                         after random data starts, resolution and signs held through idle fill
+slip_and_restart         a half-symbol slip drops the resolution after 112 half-symbols and it
+                         returns with the right parity, DTTL restart clears lock and resolution
+reset_in_data            outputs quiet during reset in DATA_VALID, lock and correct symbols after
+no_transition            asserted 508 half-symbols into CODE_PULLIN on a carrier without data,
+                         held in CARRIER_SWEEP, cleared below CODE_PULLIN
+======================== ======================================================================
+
+Below 60 dB-Hz the design-point settings are not enough, and settings for the
+low C/N0 points are not established yet. The test ``chain_51dbhz`` runs
+51.3 dB-Hz with ``scan_len = 1024``, ``timing_kp_shift = 16``,
+``dttl_kp_shift = 10``, ``ambig_len = 1024`` and ``ambig_margin = 105``, and
+is listed as a known failure. In that run ``timing_settled`` is asserted while
+the noncoherent loop is still 7.5 samples off, because the averaged error
+shrinks with the signal-to-noise ratio. The DTTL then pulls the timing to
+0.97 samples, resolves correctly and makes 292 sign errors in 2000 symbols,
+against 264 expected for ideal coherent BPSK. With other seeds and gains the DTTL
+slipped by a half-symbol or did not resolve within 8000 half-symbols.
+
+The bound checker ``apd_symsync_checker`` asserts the strobe spacing (the
+bounds follow from the offset clamp, and the lower one is checked in the DTTL
+states only), the strobe position in the slot, the alternation of ``second``
+while resolved, exactly one symbol 8 cycles after each second-half strobe in
+DATA_VALID and none otherwise, the symmetric saturation, and the states in
+which each level may be asserted.

@@ -1,0 +1,683 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vapd_symsync.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr double kSampleRate = 1e9 / 3.0 / 16.0;
+constexpr int kSlotCycles = 16;
+
+enum RxState {
+  kIdle = 0,
+  kCodePullin = 4,
+  kCarrierSweep = 5,
+  kCarrierTrack = 7,
+  kSymbolSync = 8,
+  kDataValid = 9
+};
+
+// PLUSARGS
+std::map<std::string, std::string> g_args;
+bool g_trace = false;
+
+double arg_double(const std::string& key, double fallback) {
+  auto it = g_args.find(key);
+  return it == g_args.end() ? fallback : std::atof(it->second.c_str());
+}
+
+std::string arg_string(const std::string& key, const std::string& fallback) {
+  auto it = g_args.find(key);
+  return it == g_args.end() ? fallback : it->second;
+}
+
+// PACKED STRUCT WRITER
+template <size_t Words>
+class Packer {
+ public:
+  explicit Packer(int total_bits) : position_(total_bits) {}
+  void field(uint64_t value, int width) {
+    position_ -= width;
+    for (int bit = 0; bit < width; ++bit) {
+      int index = position_ + bit;
+      uint32_t mask = 1u << (index % 32);
+      if ((value >> bit) & 1) {
+        words_[index / 32] |= mask;
+      } else {
+        words_[index / 32] &= ~mask;
+      }
+    }
+  }
+  uint32_t words_[Words] = {};
+  int position_;
+};
+
+struct Config {
+  uint32_t hsym_rate;
+  int timing_kp_shift = 14;
+  int timing_ki_shift = 22;
+  int dttl_kp_shift = 5;
+  int dttl_ki_shift = 14;
+  int dttl_window = 2;
+  int arm_shift = 4;
+  int settle_len = 256;
+  int settle_thresh = 4915;
+  int scan_len = 64;
+  int notrans_len = 512;
+  int lock_shift = 8;
+  int lock_thresh = 16;
+  int ambig_len = 64;
+  int ambig_margin = 16;
+  int amp_ref = 16;
+  int amp_shift = 3;
+};
+
+// SIGNAL MODEL
+class Stimulus {
+ public:
+  Stimulus(double symbol_rate, double offset_fraction, double cn0_dbhz, uint32_t seed)
+      : half_length_(kSampleRate / symbol_rate / 2.0),
+        start_(offset_fraction * half_length_),
+        rng_(seed) {
+    double snr = std::pow(10.0, cn0_dbhz / 10.0) / kSampleRate;
+    noise_sigma_ = cn0_dbhz > 0 ? amplitude_ / std::sqrt(2.0 * snr) : 0.0;
+  }
+
+  double half_length() const { return half_length_; }
+  double boundary(long index) const { return start_ + index * half_length_; }
+
+  // Data bit of a symbol, drawn when first needed.
+  int bit(long symbol) {
+    while (static_cast<long>(bits_.size()) <= symbol + 2) {
+      int value;
+      if (mode_ == "idle") {
+        value = 1;
+      } else {
+        value = static_cast<int>(rng_() & 1u);
+      }
+      bits_.push_back(value);
+    }
+    return bits_[symbol];
+  }
+
+  double level(long half) {
+    long symbol = half >= 0 ? half / 2 : -((-half + 1) / 2);
+    long part = half - 2 * symbol;
+    if (mode_ == "carrier") return 1.0;
+    double first = bit(symbol < 0 ? 0 : symbol) ? 1.0 : -1.0;
+    return part == 0 ? first : -first;
+  }
+
+  long half_index(double time) const {
+    return static_cast<long>(std::floor((time - start_) / half_length_));
+  }
+
+  void prompt(long n, int16_t* re, int16_t* im) {
+    long j0 = half_index(n);
+    long j1 = half_index(n + 1.0 - 1e-9);
+    double value;
+    if (j0 == j1) {
+      value = level(j0);
+    } else {
+      double fraction = boundary(j1) - n;
+      value = fraction * level(j0) + (1.0 - fraction) * level(j1);
+    }
+    double angle = 2.0 * M_PI * doppler_ * n / kSampleRate + phase_;
+    std::normal_distribution<double> gauss(0.0, noise_sigma_);
+    double x = amplitude_ * value * std::cos(angle) + gauss(rng_);
+    double y = amplitude_ * value * std::sin(angle) + gauss(rng_);
+    *re = saturate(x);
+    *im = saturate(y);
+  }
+
+  void set_mode(const std::string& mode) { mode_ = mode; }
+  // Later symbols follow the new mode, and symbols already drawn keep their data.
+  void restart_data_from(long symbol) {
+    if (static_cast<long>(bits_.size()) > symbol) bits_.resize(symbol);
+  }
+  // Moves every later boundary by a number of half-symbols (a half-symbol slip).
+  void slip(double halves) { start_ += halves * half_length_; }
+  void set_carrier(double doppler, double phase) {
+    doppler_ = doppler;
+    phase_ = phase;
+  }
+
+ private:
+  static int16_t saturate(double v) {
+    long r = std::lround(v);
+    if (r > 32767) r = 32767;
+    if (r < -32768) r = -32768;
+    return static_cast<int16_t>(r);
+  }
+
+  double amplitude_ = 2048.0;
+  double half_length_;
+  double start_;
+  double noise_sigma_ = 0.0;
+  double doppler_ = 0.0;
+  double phase_ = 0.0;
+  std::string mode_ = "random";
+  std::vector<int> bits_;
+  std::mt19937 rng_;
+};
+
+// TESTBENCH
+class Bench {
+ public:
+  Bench(Stimulus* stimulus, const Config& config, uint64_t cycle_limit)
+      : stimulus_(stimulus), cycle_limit_(cycle_limit) {
+    dut_ = new Vapd_symsync;
+    write_config(config);
+    dut_->clk = 0;
+    dut_->rst_n = 0;
+    dut_->carrier_symsync_prompt = 0;
+    set_state(kIdle, false, false);
+    for (int i = 0; i < 4; ++i) tick();
+    dut_->rst_n = 1;
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  void write_config(const Config& c) {
+    Packer<6> p(170);
+    p.field(c.hsym_rate, 32);
+    p.field(c.timing_kp_shift, 5);
+    p.field(c.timing_ki_shift, 5);
+    p.field(c.dttl_kp_shift, 5);
+    p.field(c.dttl_ki_shift, 5);
+    p.field(c.dttl_window, 2);
+    p.field(c.arm_shift, 4);
+    p.field(c.settle_len, 16);
+    p.field(c.settle_thresh, 16);
+    p.field(c.scan_len, 12);
+    p.field(c.notrans_len, 16);
+    p.field(c.lock_shift, 4);
+    p.field(static_cast<uint16_t>(c.lock_thresh), 16);
+    p.field(c.ambig_len, 12);
+    p.field(c.ambig_margin, 8);
+    p.field(c.amp_ref, 8);
+    p.field(c.amp_shift, 4);
+    if (p.position_ != 0) {
+      std::printf("FAIL: config packing is %d bits off\n", p.position_);
+      std::exit(1);
+    }
+    for (int i = 0; i < 6; ++i) dut_->hostif_symsync_cfg[i] = p.words_[i];
+  }
+
+  void set_state(int state, bool entry, bool restart) {
+    state_ = state;
+    dut_->supervisor_symsync_ctrl = (state << 3) | (entry << 2) | (restart << 1);
+  }
+
+  // Enters a state with a one-cycle entry pulse.
+  void enter(int state) {
+    set_state(state, true, false);
+    tick();
+    set_state(state, false, false);
+  }
+
+  void dttl_restart() {
+    set_state(state_, false, true);
+    tick();
+    set_state(state_, false, false);
+  }
+
+  void reset_pulse(int cycles) {
+    dut_->rst_n = 0;
+    for (int i = 0; i < cycles; ++i) {
+      tick();
+      if (dut_->symsync_chain_hsym || (dut_->symsync_hostif_symbol & 0x40) ||
+          dut_->symsync_supervisor_lock || dut_->symsync_supervisor_resolved ||
+          dut_->symsync_supervisor_timing_settled || dut_->symsync_supervisor_no_transition)
+        reset_leak_ = true;
+    }
+    dut_->rst_n = 1;
+    pending_.clear();
+    last_symbol_ = -1;
+  }
+
+  void tick() {
+    dut_->eval();
+    Verilated::threadContextp()->timeInc(1);
+    dut_->clk = 1;
+    dut_->eval();
+    Verilated::threadContextp()->timeInc(1);
+    dut_->clk = 0;
+    dut_->eval();
+    ++cycle_;
+    if (cycle_ > cycle_limit_) {
+      std::printf("FAIL: watchdog after %llu cycles\n",
+                  static_cast<unsigned long long>(cycle_));
+      std::exit(1);
+    }
+  }
+
+  // One baseband slot with the prompt valid in cycle 0 and the outputs watched after it.
+  void slot() {
+    int16_t re, im;
+    stimulus_->prompt(sample_, &re, &im);
+    uint64_t word = (1ull << 32) | (static_cast<uint64_t>(static_cast<uint16_t>(re)) << 16) |
+                    static_cast<uint16_t>(im);
+    dut_->carrier_symsync_prompt = word;
+    tick();
+    dut_->carrier_symsync_prompt = 0;
+    for (int c = 1; c < kSlotCycles; ++c) {
+      observe(c);
+      tick();
+    }
+    ++sample_;
+  }
+
+  void observe(int slot_cycle) {
+    uint8_t hsym = dut_->symsync_chain_hsym;
+    if (hsym & 2) {
+      if (slot_cycle > 3) hsym_late_ = true;
+      strobe(sample_, hsym & 1);
+    }
+    uint8_t symbol = dut_->symsync_hostif_symbol;
+    if (symbol & 0x40) {
+      int value = static_cast<int8_t>(static_cast<uint8_t>(symbol << 2)) >> 2;
+      soft(value);
+    }
+  }
+
+  // Strobe on sample n. The nearest true boundary gives its alignment and kind.
+  void strobe(long n, bool second) {
+    double end = n + 0.5;
+    long index = std::lround((end - stimulus_->boundary(0)) / stimulus_->half_length());
+    double error = end - stimulus_->boundary(index);
+    ++strobes_;
+    last_error_ = error;
+    if (measure_) {
+      error_sum_ += std::fabs(error);
+      error_max_ = std::max(error_max_, std::fabs(error));
+      ++error_count_;
+    }
+    bool true_second = (index % 2 + 2) % 2 == 0;  // boundary at the end of a symbol
+    if (check_second_) {
+      ++second_checked_;
+      if (second != true_second) ++second_wrong_;
+    }
+    if (second && state_ == kDataValid) {
+      pending_.push_back(index / 2 - 1);
+    }
+  }
+
+  void soft(int value) {
+    ++symbols_;
+    if (value < -31 || value > 31) ++symbol_range_errors_;
+    if (pending_.empty()) {
+      ++symbol_unexpected_;
+      return;
+    }
+    long symbol = pending_.front();
+    pending_.pop_front();
+    if (last_symbol_ >= 0 && symbol != last_symbol_ + 1) ++symbol_gaps_;
+    last_symbol_ = symbol;
+    int expected = stimulus_->bit(symbol) ? 1 : -1;
+    int sign = value > 0 ? 1 : (value < 0 ? -1 : 0);
+    if (sign != expected) ++symbol_errors_;
+    magnitude_sum_ += std::abs(value);
+  }
+
+  // Prints the status fields when +trace=1 is given.
+  void trace(const char* label) {
+    if (!g_trace) return;
+    const uint32_t* w = dut_->symsync_hostif_status.data();
+    unsigned __int128 full = (static_cast<unsigned __int128>(w[2]) << 64) |
+                             (static_cast<unsigned __int128>(w[1]) << 32) | w[0];
+    auto bits = [&](int low, int width) {
+      return static_cast<uint64_t>((full >> low) & ((1ull << width) - 1));
+    };
+    std::printf("%s n=%ld gain=%llu lock=%d terr=%d even=%llu odd=%llu par=%llu settled=%d "
+                "notr=%d lk=%d res=%d last_err=%.2f\n",
+                label, sample_, static_cast<unsigned long long>(bits(57, 16)),
+                static_cast<int16_t>(bits(41, 16)), static_cast<int16_t>(bits(25, 16)),
+                static_cast<unsigned long long>(bits(13, 12)),
+                static_cast<unsigned long long>(bits(1, 12)),
+                static_cast<unsigned long long>(bits(0, 1)), settled(), no_transition(), lock(),
+                resolved(), last_error_);
+  }
+
+  void run_halves(double halves) {
+    long count = static_cast<long>(halves * stimulus_->half_length());
+    for (long i = 0; i < count; ++i) slot();
+  }
+
+  bool settled() const { return dut_->symsync_supervisor_timing_settled; }
+  bool no_transition() const { return dut_->symsync_supervisor_no_transition; }
+  bool lock() const { return dut_->symsync_supervisor_lock; }
+  bool resolved() const { return dut_->symsync_supervisor_resolved; }
+  long sample() const { return sample_; }
+
+  void reset_measure() {
+    error_sum_ = 0;
+    error_max_ = 0;
+    error_count_ = 0;
+  }
+
+  Vapd_symsync* dut_;
+  Stimulus* stimulus_;
+  uint64_t cycle_ = 0;
+  uint64_t cycle_limit_;
+  long sample_ = 0;
+  int state_ = kIdle;
+  long strobes_ = 0;
+  bool hsym_late_ = false;
+  bool measure_ = false;
+  double error_sum_ = 0, error_max_ = 0, last_error_ = 0;
+  long error_count_ = 0;
+  bool check_second_ = false;
+  long second_checked_ = 0, second_wrong_ = 0;
+  std::deque<long> pending_;
+  long symbols_ = 0, symbol_errors_ = 0, symbol_gaps_ = 0, symbol_unexpected_ = 0;
+  long symbol_range_errors_ = 0, last_symbol_ = -1;
+  double magnitude_sum_ = 0;
+  bool reset_leak_ = false;
+};
+
+int g_failures = 0;
+
+void check(bool ok, const char* what, double value) {
+  std::printf("%s %-52s %g\n", ok ? "ok  " : "FAIL", what, value);
+  if (!ok) ++g_failures;
+}
+
+// Sign errors allowed for n symbols: three times coherent BPSK at the symbol
+// Es/N0 plus four standard deviations, and never fewer than four.
+double allowed_errors(double cn0, double symbol_rate, long n) {
+  double es_n0 = std::pow(10.0, cn0 / 10.0) / symbol_rate;
+  double ideal = 0.5 * std::erfc(std::sqrt(es_n0));
+  return std::max(4.0, 3.0 * ideal * n + 4.0 * std::sqrt(ideal * n));
+}
+
+uint32_t rate_word(double symbol_rate) {
+  return static_cast<uint32_t>(std::llround(2.0 * symbol_rate / kSampleRate * 4294967296.0));
+}
+
+// Pull-in from a given offset, then DTTL, resolution and soft symbols.
+void test_chain(double symbol_rate, double offset, double cn0, double doppler, uint32_t seed,
+                const Config& config, double max_error) {
+  Stimulus stimulus(symbol_rate, offset, cn0, seed);
+  stimulus.set_carrier(doppler, 0.7);
+  Bench bench(&stimulus, config, 400000000ull);
+  bench.run_halves(20);
+
+  // NONCOHERENT PULL-IN
+  bench.enter(kCodePullin);
+  long settle_sample = -1;
+  long limit = static_cast<long>(4000 * stimulus.half_length());
+  bool no_transition_seen = false;
+  while (bench.sample() < limit) {
+    bench.slot();
+    no_transition_seen |= bench.no_transition();
+    if (bench.settled() && settle_sample < 0) settle_sample = bench.sample();
+    if (bench.sample() % 4800 == 0) bench.trace("pullin");
+  }
+  check(!no_transition_seen, "no_transition stays low with data", no_transition_seen);
+  check(settle_sample >= 0, "timing_settled in CODE_PULLIN (half-symbols)",
+        settle_sample / stimulus.half_length());
+  bench.measure_ = true;
+  bench.run_halves(400);
+  bench.measure_ = false;
+  double mean_error = bench.error_sum_ / std::max(1L, bench.error_count_);
+  check(mean_error < max_error, "mean |strobe error| after pull-in (samples)", mean_error);
+
+  // CARRIER LOCKED, DTTL
+  stimulus.set_carrier(0.0, 0.0);
+  bench.enter(kCarrierTrack);
+  bench.run_halves(600);
+  bench.trace("ctrack");
+  bench.enter(kSymbolSync);
+  long dttl_start = bench.sample();
+  long dttl_limit = dttl_start + static_cast<long>(arg_double("dttl_wait", 3000) * stimulus.half_length());
+  while (bench.sample() < dttl_limit && !(bench.lock() && bench.resolved())) {
+    bench.slot();
+    if (bench.sample() % 4800 == 0) bench.trace("dttl");
+  }
+  check(bench.lock(), "DTTL lock (half-symbols to lock and resolve)",
+        (bench.sample() - dttl_start) / stimulus.half_length());
+  check(bench.resolved(), "ambiguity resolved", bench.resolved());
+
+  // DATA
+  bench.enter(kDataValid);
+  bench.check_second_ = true;
+  bench.measure_ = true;
+  bench.reset_measure();
+  for (int part = 0; part < 20; ++part) {
+    bench.run_halves(200);
+    bench.trace("data");
+  }
+  mean_error = bench.error_sum_ / std::max(1L, bench.error_count_);
+  check(mean_error < max_error, "mean |strobe error| in DATA_VALID (samples)", mean_error);
+  check(bench.second_wrong_ == 0, "second marks the end of every symbol (wrong)",
+        bench.second_wrong_);
+  check(bench.resolved(), "still resolved", bench.resolved());
+  check(bench.symbols_ > 1900, "soft symbols delivered", bench.symbols_);
+  check(bench.symbol_gaps_ == 0 && bench.symbol_unexpected_ == 0,
+        "one soft symbol per symbol (gaps + extras)",
+        bench.symbol_gaps_ + bench.symbol_unexpected_);
+  check(bench.symbol_range_errors_ == 0, "soft symbols within +-31", bench.symbol_range_errors_);
+  double allowed = allowed_errors(cn0, symbol_rate, bench.symbols_);
+  check(bench.symbol_errors_ <= allowed, "soft symbol sign errors against the data",
+        bench.symbol_errors_);
+  double mean_magnitude = bench.magnitude_sum_ / std::max(1L, bench.symbols_);
+  check(std::fabs(mean_magnitude - config.amp_ref) < 0.25 * config.amp_ref + 1.0,
+        "mean soft magnitude", mean_magnitude);
+  check(!bench.hsym_late_, "hsym within 3 cycles of the prompt", bench.hsym_late_);
+}
+
+// Idle fill must not resolve, random data then resolves, and idle fill keeps it.
+void test_idle(const Config& config, double cn0, uint32_t seed) {
+  Stimulus stimulus(216e3, 0.3, cn0, seed);
+  stimulus.set_mode("idle");
+  Bench bench(&stimulus, config, 400000000ull);
+  bench.enter(kCodePullin);
+  bench.run_halves(3000);
+  bench.enter(kCarrierTrack);
+  bench.run_halves(600);
+  bench.enter(kSymbolSync);
+  bool resolved_on_idle = false;
+  bool locked_on_idle = false;
+  long halves = 40 * config.ambig_len * 2;
+  for (long i = 0; i < static_cast<long>(halves * stimulus.half_length()); ++i) {
+    bench.slot();
+    resolved_on_idle |= bench.resolved();
+    locked_on_idle |= bench.lock();
+  }
+  check(locked_on_idle, "DTTL locks on idle fill", locked_on_idle);
+  check(!resolved_on_idle, "no resolution on idle fill (blocks)", 40);
+
+  stimulus.set_mode("random");
+  stimulus.restart_data_from(stimulus.half_index(bench.sample()) / 2 + 2);
+  long start = bench.sample();
+  while (!bench.resolved() && bench.sample() < start + static_cast<long>(40 * 128 * stimulus.half_length()))
+    bench.slot();
+  check(bench.resolved(), "resolved on random data (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+  bench.check_second_ = true;
+  bench.enter(kDataValid);
+  bench.run_halves(1000);
+  stimulus.set_mode("idle");
+  stimulus.restart_data_from(stimulus.half_index(bench.sample()) / 2 + 2);
+  bool dropped = false;
+  for (long i = 0; i < static_cast<long>(20 * 128 * stimulus.half_length()); ++i) {
+    bench.slot();
+    dropped |= !bench.resolved();
+  }
+  check(!dropped, "resolution held through idle fill", dropped);
+  check(bench.second_wrong_ == 0, "second correct through idle fill (wrong)", bench.second_wrong_);
+  check(bench.symbol_errors_ <= allowed_errors(cn0, 216e3, bench.symbols_), "soft symbol sign errors",
+        bench.symbol_errors_);
+  check(bench.symbol_gaps_ == 0 && bench.symbol_unexpected_ == 0,
+        "one soft symbol per symbol (gaps + extras)",
+        bench.symbol_gaps_ + bench.symbol_unexpected_);
+}
+
+// Brings a bench from CODE_PULLIN to a resolved SYMBOL_SYNC, or returns false on a time-out.
+bool acquire(Bench& bench, Stimulus& stimulus) {
+  bench.enter(kCodePullin);
+  bench.run_halves(3000);
+  bench.enter(kCarrierTrack);
+  bench.run_halves(600);
+  bench.enter(kSymbolSync);
+  long limit = bench.sample() + static_cast<long>(3000 * stimulus.half_length());
+  while (bench.sample() < limit && !(bench.lock() && bench.resolved())) bench.slot();
+  return bench.lock() && bench.resolved();
+}
+
+// A half-symbol slip in DATA_VALID must drop the resolution, which then returns
+// with the other parity. A DTTL restart must clear lock and resolution.
+void test_slip(const Config& config, double cn0, uint32_t seed) {
+  Stimulus stimulus(216e3, 0.6, cn0, seed);
+  Bench bench(&stimulus, config, 400000000ull);
+  check(acquire(bench, stimulus), "acquired before the slip", 1);
+  bench.enter(kDataValid);
+  bench.run_halves(400);
+  stimulus.slip(1.0);
+  long start = bench.sample();
+  long limit = start + static_cast<long>(8 * 128 * stimulus.half_length());
+  while (bench.resolved() && bench.sample() < limit) bench.slot();
+  check(!bench.resolved(), "resolution dropped after a slip (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+  bench.enter(kSymbolSync);
+  start = bench.sample();
+  limit = start + static_cast<long>(8 * 128 * stimulus.half_length());
+  while (!(bench.resolved() && bench.lock()) && bench.sample() < limit) bench.slot();
+  check(bench.resolved(), "resolved again (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+  bench.check_second_ = true;
+  bench.enter(kDataValid);
+  bench.symbol_errors_ = 0;
+  bench.symbols_ = 0;
+  bench.run_halves(1000);
+  check(bench.second_wrong_ == 0, "second correct after the slip (wrong)", bench.second_wrong_);
+  check(bench.symbol_errors_ <= allowed_errors(cn0, 216e3, bench.symbols_),
+        "soft symbol sign errors after the slip", bench.symbol_errors_);
+
+  bench.enter(kSymbolSync);
+  bench.dttl_restart();
+  check(!bench.lock() && !bench.resolved(), "DTTL restart clears lock and resolution",
+        bench.lock() + bench.resolved());
+  start = bench.sample();
+  limit = start + static_cast<long>(3000 * stimulus.half_length());
+  while (!(bench.resolved() && bench.lock()) && bench.sample() < limit) bench.slot();
+  check(bench.lock() && bench.resolved(), "lock and resolution after restart (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+}
+
+// Reset in DATA_VALID must silence every output, and the chain must lock again.
+void test_reset(const Config& config, double cn0, uint32_t seed) {
+  Stimulus stimulus(216e3, 0.15, cn0, seed);
+  Bench bench(&stimulus, config, 400000000ull);
+  check(acquire(bench, stimulus), "acquired before reset", 1);
+  bench.enter(kDataValid);
+  bench.run_halves(100);
+  for (int i = 0; i < 5; ++i) bench.tick();
+  bench.set_state(kIdle, false, false);
+  bench.reset_pulse(40);
+  check(!bench.reset_leak_, "outputs quiet during reset", bench.reset_leak_);
+  bench.second_wrong_ = 0;
+  bench.symbol_errors_ = 0;
+  bench.symbols_ = 0;
+  check(acquire(bench, stimulus), "acquired after reset", 1);
+  bench.check_second_ = true;
+  bench.enter(kDataValid);
+  bench.run_halves(1000);
+  check(bench.second_wrong_ == 0, "second correct after reset (wrong)", bench.second_wrong_);
+  check(bench.symbol_errors_ <= allowed_errors(cn0, 216e3, bench.symbols_),
+        "soft symbol sign errors after reset", bench.symbol_errors_);
+  check(bench.symbol_gaps_ == 0 && bench.symbol_unexpected_ == 0,
+        "one soft symbol per symbol after reset", bench.symbol_gaps_ + bench.symbol_unexpected_);
+}
+
+// A carrier without data must raise no_transition in CODE_PULLIN.
+void test_no_transition(const Config& config, double cn0, uint32_t seed) {
+  Stimulus stimulus(216e3, 0.4, cn0, seed);
+  stimulus.set_mode("carrier");
+  stimulus.set_carrier(20e3, 0.0);
+  Bench bench(&stimulus, config, 200000000ull);
+  bench.enter(kCodePullin);
+  long start = bench.sample();
+  double bound = config.notrans_len + 2.0 * config.scan_len + 4;
+  while (!bench.no_transition() &&
+         bench.sample() < start + static_cast<long>(bound * stimulus.half_length()))
+    bench.slot();
+  check(bench.no_transition(), "no_transition on a carrier without data (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+  check(!bench.settled(), "timing_settled stays low", bench.settled());
+  bench.enter(kCarrierSweep);
+  bench.run_halves(200);
+  check(bench.no_transition(), "no_transition held in CARRIER_SWEEP", bench.no_transition());
+  bench.enter(kIdle);
+  bench.run_halves(2);
+  check(!bench.no_transition(), "no_transition cleared below CODE_PULLIN", bench.no_transition());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  for (int i = 1; i < argc; ++i) {
+    std::string a = argv[i];
+    if (a.size() > 1 && a[0] == '+') {
+      size_t eq = a.find('=');
+      if (eq != std::string::npos) g_args[a.substr(1, eq - 1)] = a.substr(eq + 1);
+    }
+  }
+  std::string test = arg_string("test", "chain");
+  g_trace = arg_double("trace", 0) != 0;
+  double symbol_rate = arg_double("rate", 216e3);
+  double cn0 = arg_double("cn0", 60.0);
+  uint32_t seed = static_cast<uint32_t>(arg_double("seed", 1));
+  Config config;
+  config.hsym_rate = rate_word(symbol_rate);
+  config.timing_kp_shift = static_cast<int>(arg_double("timing_kp", config.timing_kp_shift));
+  config.timing_ki_shift = static_cast<int>(arg_double("timing_ki", config.timing_ki_shift));
+  config.dttl_kp_shift = static_cast<int>(arg_double("dttl_kp", config.dttl_kp_shift));
+  config.dttl_ki_shift = static_cast<int>(arg_double("dttl_ki", config.dttl_ki_shift));
+  config.arm_shift = static_cast<int>(arg_double("arm_shift", config.arm_shift));
+  config.dttl_window = static_cast<int>(arg_double("dttl_window", config.dttl_window));
+  config.lock_thresh = static_cast<int>(arg_double("lock_thresh", config.lock_thresh));
+  config.scan_len = static_cast<int>(arg_double("scan_len", config.scan_len));
+  config.settle_len = static_cast<int>(arg_double("settle_len", config.settle_len));
+  config.settle_thresh = static_cast<int>(arg_double("settle_thresh", config.settle_thresh));
+  config.lock_shift = static_cast<int>(arg_double("lock_shift", config.lock_shift));
+  config.ambig_len = static_cast<int>(arg_double("ambig_len", config.ambig_len));
+  config.ambig_margin = static_cast<int>(arg_double("ambig_margin", config.ambig_margin));
+  config.amp_shift = static_cast<int>(arg_double("amp_shift", config.amp_shift));
+  config.notrans_len = static_cast<int>(arg_double("notrans_len", config.notrans_len));
+  std::printf("test %s rate %.0f cn0 %.1f seed %u\n", test.c_str(), symbol_rate, cn0, seed);
+
+  if (test == "chain") {
+    test_chain(symbol_rate, arg_double("offset", 0.0), cn0, arg_double("doppler", 0.0), seed,
+               config, arg_double("max_error", 0.03) * kSampleRate / symbol_rate / 2.0);
+  } else if (test == "idle") {
+    test_idle(config, cn0, seed);
+  } else if (test == "slip") {
+    test_slip(config, cn0, seed);
+  } else if (test == "reset") {
+    test_reset(config, cn0, seed);
+  } else if (test == "notrans") {
+    test_no_transition(config, cn0, seed);
+  } else {
+    std::printf("FAIL: unknown test %s\n", test.c_str());
+    return 1;
+  }
+  if (g_failures) {
+    std::printf("FAIL: %d checks failed\n", g_failures);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

@@ -1,0 +1,94 @@
+// Second-order timing loop filter shared by the noncoherent loop and the DTTL.
+module apd_symsync_loop
+  import apd_pkg::*;
+  import apd_symsync_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             clear,
+    input  loop_error_t                      error,
+    input  logic        [GainShiftWidth-1:0] kp_shift,
+    input  logic        [GainShiftWidth-1:0] ki_shift,
+    input  logic        [ HsymRateWidth-1:0] hsym_rate,
+    output logic signed [    PhaseWidth-1:0] offset
+);
+
+  localparam int unsigned WideWidth = PhaseWidth + 2;
+
+  logic signed [ WideWidth-1:0] limit;
+  logic signed [ WideWidth-1:0] scaled;
+  logic signed [ WideWidth-1:0] proportional_term;
+  logic signed [ WideWidth-1:0] integral_term;
+  logic signed [PhaseWidth-1:0] integrator_q;
+  logic signed [PhaseWidth-1:0] proportional_q;
+  logic signed [PhaseWidth-1:0] offset_q;
+  logic                         update_q;
+
+  function automatic logic signed [PhaseWidth-1:0] clamp(input logic signed [WideWidth-1:0] value,
+                                                         input logic signed [WideWidth-1:0] bound);
+    if (value > bound) return PhaseWidth'(bound);
+    if (value < -bound) return PhaseWidth'(-bound);
+    return value[PhaseWidth-1:0];
+  endfunction
+
+  assign limit  = WideWidth'({2'b00, hsym_rate} >> 2);
+  assign scaled = WideWidth'(error.value) <<< 16;
+
+  // GAIN SHIFTS
+  logic signed [WideWidth-1:0] proportional_shifted_q;
+  logic signed [WideWidth-1:0] integral_shifted_q;
+  logic                        shifted_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proportional_shifted_q <= '0;
+      integral_shifted_q     <= '0;
+      shifted_valid_q        <= 1'b0;
+    end else begin
+      shifted_valid_q <= error.valid && !clear;
+      if (error.valid) begin
+        proportional_shifted_q <= scaled >>> kp_shift;
+        integral_shifted_q     <= scaled >>> ki_shift;
+      end
+    end
+  end
+
+  assign proportional_term = proportional_shifted_q;
+  assign integral_term = WideWidth'(integrator_q) + integral_shifted_q;
+
+  // INTEGRATOR AND PROPORTIONAL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integrator_q   <= '0;
+      proportional_q <= '0;
+    end else if (clear) begin
+      integrator_q   <= '0;
+      proportional_q <= '0;
+    end else if (shifted_valid_q) begin
+      integrator_q   <= clamp(integral_term, limit);
+      proportional_q <= clamp(proportional_term, limit);
+    end
+  end
+
+  // OFFSET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_q <= 1'b0;
+    end else begin
+      update_q <= shifted_valid_q && !clear;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+    end else if (clear) begin
+      offset_q <= '0;
+    end else if (update_q) begin
+      offset_q <= clamp(WideWidth'(integrator_q) + WideWidth'(proportional_q), limit);
+    end
+  end
+
+  assign offset = offset_q;
+
+endmodule

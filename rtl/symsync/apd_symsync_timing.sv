@@ -1,0 +1,489 @@
+// Noncoherent half-symbol timing detector with window scan and transition statistics.
+module apd_symsync_timing
+  import apd_pkg::*;
+  import apd_symsync_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           sample_valid,
+    input  window_flags_t                  sample_flags,
+    input  prompt_cplx_t                   sample,
+    input  logic                           loop_run,       // noncoherent loop may steer
+    input  logic                           pullin,         // CODE_PULLIN
+    input  logic                           track_range,    // CODE_PULLIN to CARRIER_TRACK
+    input  logic                           restart,        // entry to CODE_PULLIN
+    input  logic          [          11:0] scan_len,
+    input  logic          [          15:0] notrans_len,
+    input  logic          [          15:0] settle_len,
+    input  logic          [          15:0] settle_thresh,
+    output loop_error_t                    timing_error,
+    output logic                           scan_step,
+    output logic                           settled,
+    output logic                           no_transition,
+    output logic          [ErrorWidth-1:0] error_average
+);
+
+  localparam int unsigned FormWidth = SegmentWidth + 2;
+  localparam int unsigned DivideSteps = ErrorWidth - 1;
+
+  logic unused_flags;
+  assign unused_flags = ^{sample_flags.strobe, sample_flags.m_in, sample_flags.m_last,
+                          sample_flags.h_last};
+
+  // SEGMENT ACCUMULATORS
+  function automatic logic signed [SegmentWidth-1:0] add_saturate(
+      input logic signed [SegmentWidth-1:0] total, input logic signed [PromptWidth-1:0] value);
+    logic signed [SegmentWidth:0] wide;
+    wide = {total[SegmentWidth-1], total} + (SegmentWidth + 1)'(value);
+    if (wide[SegmentWidth] != wide[SegmentWidth-1]) begin
+      return wide[SegmentWidth] ? {1'b1, {(SegmentWidth - 1) {1'b0}}} :
+          {1'b0, {(SegmentWidth - 1) {1'b1}}};
+    end
+    return wide[SegmentWidth-1:0];
+  endfunction
+
+  function automatic segment_t segment_next(input segment_t total, input logic member,
+                                            input prompt_cplx_t value);
+    segment_t result;
+    result = total;
+    if (member) begin
+      result.re = add_saturate(total.re, value.re);
+      result.im = add_saturate(total.im, value.im);
+    end
+    return result;
+  endfunction
+
+  segment_t a_sum_q, b1_sum_q, b2_sum_q, c_sum_q;
+  segment_t a_hold_q, b1_hold_q, b2_hold_q;
+  segment_t c_hold_q;
+  segment_t a_next, b1_next, b2_next, c_next;
+  logic c_close_q;
+
+  assign a_next  = segment_next(a_sum_q, sample_flags.a_in, sample);
+  assign b1_next = segment_next(b1_sum_q, sample_flags.b1_in, sample);
+  assign b2_next = segment_next(b2_sum_q, sample_flags.b2_in, sample);
+  assign c_next  = segment_next(c_sum_q, sample_flags.c_in, sample);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_sum_q  <= '0;
+      b1_sum_q <= '0;
+      b2_sum_q <= '0;
+      c_sum_q  <= '0;
+    end else if (sample_valid) begin
+      a_sum_q  <= sample_flags.a_last ? '0 : a_next;
+      b1_sum_q <= sample_flags.b1_last ? '0 : b1_next;
+      b2_sum_q <= sample_flags.b2_last ? '0 : b2_next;
+      c_sum_q  <= sample_flags.c_last ? '0 : c_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_hold_q  <= '0;
+      b1_hold_q <= '0;
+      b2_hold_q <= '0;
+    end else if (sample_valid) begin
+      if (sample_flags.a_last) a_hold_q <= a_next;
+      if (sample_flags.b1_last) b1_hold_q <= b1_next;
+      if (sample_flags.b2_last) b2_hold_q <= b2_next;
+    end
+  end
+
+  // At a window of one half-symbol, A of the next boundary closes on the
+  // same sample as C, so the record takes A from the hold before that update.
+  segment_t a_record_q, b1_record_q, b2_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_record_q  <= '0;
+      b1_record_q <= '0;
+      b2_record_q <= '0;
+      c_hold_q    <= '0;
+    end else if (sample_valid && sample_flags.c_last) begin
+      a_record_q  <= a_hold_q;
+      b1_record_q <= b1_hold_q;
+      b2_record_q <= b2_hold_q;
+      c_hold_q    <= c_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_close_q <= 1'b0;
+    end else begin
+      c_close_q <= sample_valid && sample_flags.c_last;
+    end
+  end
+
+  // PROCESSOR SEQUENCE
+  typedef enum logic [2:0] {
+    StepIdle,
+    StepForm,
+    StepShift,
+    StepMultiply,
+    StepDivide,
+    StepDone
+  } step_e;
+
+  step_e step_q;
+  logic [4:0] count_q;
+
+  logic signed [FormWidth-1:0] form_q[8];  // E, L, S, D as re, im pairs
+  logic signed [WordWidth-1:0] word_q[8];
+  logic [4:0] shift;
+
+  logic signed [WordWidth-1:0] mul_a_q;
+  logic signed [2*WordWidth-1:0] product;
+  logic [1:0] mul_tag_q;  // energy index
+  logic mul_valid_q;
+  logic [EnergyWidth-1:0] energy_q[4];  // early, late, sum, difference
+
+  logic [EnergyWidth:0] remainder_q;
+  logic [EnergyWidth-1:0] divisor_q;
+  logic [ErrorWidth-2:0] quotient_q;
+  logic negative_q;
+
+  logic pass_q;  // 0 divides the early and late energies, 1 the difference and sum energies
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q  <= StepIdle;
+      count_q <= '0;
+      pass_q  <= 1'b0;
+    end else begin
+      unique case (step_q)
+        StepIdle: if (c_close_q) step_q <= StepForm;
+        StepForm: step_q <= StepShift;
+        StepShift: begin
+          step_q  <= StepMultiply;
+          count_q <= '0;
+        end
+        StepMultiply: begin
+          count_q <= count_q + 5'd1;
+          if (count_q == 5'd10) begin
+            step_q  <= StepDivide;
+            count_q <= '0;
+            pass_q  <= 1'b0;
+          end
+        end
+        StepDivide: begin
+          count_q <= count_q + 5'd1;
+          if (count_q == 5'(DivideSteps)) begin
+            count_q <= '0;
+            pass_q  <= 1'b1;
+            if (pass_q) step_q <= StepDone;
+          end
+        end
+        default:  step_q <= StepIdle;
+      endcase
+    end
+  end
+
+  // FORM E, L, S, D
+  function automatic logic signed [FormWidth-1:0] widen(input logic signed [SegmentWidth-1:0] v);
+    return FormWidth'(v);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 8; i++) form_q[i] <= '0;
+    end else if (step_q == StepForm) begin
+      form_q[0] <= widen(a_record_q.re) + widen(b1_record_q.re) + widen(b2_record_q.re);
+      form_q[1] <= widen(a_record_q.im) + widen(b1_record_q.im) + widen(b2_record_q.im);
+      form_q[2] <= widen(b1_record_q.re) + widen(b2_record_q.re) + widen(c_hold_q.re);
+      form_q[3] <= widen(b1_record_q.im) + widen(b2_record_q.im) + widen(c_hold_q.im);
+      form_q[4] <= widen(
+          a_record_q.re
+      ) + widen(
+          b1_record_q.re
+      ) + widen(
+          b2_record_q.re
+      ) + widen(
+          c_hold_q.re
+      );
+      form_q[5] <= widen(
+          a_record_q.im
+      ) + widen(
+          b1_record_q.im
+      ) + widen(
+          b2_record_q.im
+      ) + widen(
+          c_hold_q.im
+      );
+      form_q[6] <= widen(
+          a_record_q.re
+      ) + widen(
+          b1_record_q.re
+      ) - widen(
+          b2_record_q.re
+      ) - widen(
+          c_hold_q.re
+      );
+      form_q[7] <= widen(
+          a_record_q.im
+      ) + widen(
+          b1_record_q.im
+      ) - widen(
+          b2_record_q.im
+      ) - widen(
+          c_hold_q.im
+      );
+    end
+  end
+
+  // COMMON SHIFT
+  logic [FormWidth-2:0] magnitude_any;
+  logic [4:0] top_bit;
+
+  always_comb begin
+    magnitude_any = '0;
+    for (int i = 0; i < 8; i++) begin
+      magnitude_any = magnitude_any | (form_q[i][FormWidth-2:0] ^ {(FormWidth - 1) {form_q[i][FormWidth-1]}});
+    end
+    top_bit = '0;
+    for (int b = 0; b < FormWidth - 1; b++) begin
+      if (magnitude_any[b]) top_bit = 5'(b);
+    end
+  end
+
+  always_comb begin
+    shift = (top_bit > 5'(WordWidth - 2)) ? top_bit - 5'(WordWidth - 2) : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 8; i++) word_q[i] <= '0;
+    end else if (step_q == StepShift) begin
+      for (int i = 0; i < 8; i++) word_q[i] <= WordWidth'(form_q[i] >>> shift);
+    end
+  end
+
+  // PRODUCTS
+  // Every product is a square, word i goes to energy i / 2.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_a_q     <= '0;
+      mul_tag_q   <= '0;
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= (step_q == StepMultiply) && (count_q < 5'd8);
+      if ((step_q == StepMultiply) && (count_q < 5'd8)) begin
+        mul_tag_q <= count_q[2:1];
+        mul_a_q   <= word_q[count_q[2:0]];
+      end
+    end
+  end
+
+  logic signed [2*WordWidth-1:0] product_q;
+  logic [1:0] product_tag_q;
+  logic product_valid_q;
+
+  assign product = mul_a_q * mul_a_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_q       <= '0;
+      product_tag_q   <= '0;
+      product_valid_q <= 1'b0;
+    end else begin
+      product_valid_q <= mul_valid_q;
+      if (mul_valid_q) begin
+        product_q     <= product;
+        product_tag_q <= mul_tag_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 4; i++) energy_q[i] <= '0;
+    end else if (step_q == StepShift) begin
+      for (int i = 0; i < 4; i++) energy_q[i] <= '0;
+    end else if (product_valid_q) begin
+      energy_q[product_tag_q] <= energy_q[product_tag_q] + EnergyWidth'(unsigned'(product_q));
+    end
+  end
+
+  // DIVIDE
+  // Count 0 loads the operands, counts 1 to 15 each produce one quotient bit.
+  // Pass 0 forms the timing error, pass 1 the transition ratio.
+  logic [EnergyWidth-1:0] numerator_first;
+  logic [EnergyWidth-1:0] numerator_second;
+  logic [  EnergyWidth:0] remainder_shifted;
+  logic [  EnergyWidth:0] difference;
+  logic                   saturate_q;
+  logic                   zero_q;
+
+  assign numerator_first = pass_q ? energy_q[3] : energy_q[0];
+  assign numerator_second = pass_q ? energy_q[2] : energy_q[1];
+  assign remainder_shifted = remainder_q << 1;
+  assign difference = remainder_shifted - {1'b0, divisor_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remainder_q <= '0;
+      divisor_q   <= '0;
+      quotient_q  <= '0;
+      negative_q  <= 1'b0;
+      saturate_q  <= 1'b0;
+      zero_q      <= 1'b0;
+    end else if (step_q == StepDivide) begin
+      if (count_q == 5'd0) begin
+        negative_q <= numerator_first < numerator_second;
+        remainder_q <= (numerator_first < numerator_second) ?
+            {1'b0, numerator_second - numerator_first} : {1'b0, numerator_first - numerator_second};
+        divisor_q <= numerator_first + numerator_second;
+        saturate_q <= (numerator_first == '0) || (numerator_second == '0);
+        zero_q <= (numerator_first == '0) && (numerator_second == '0);
+        quotient_q <= '0;
+      end else begin
+        if (!difference[EnergyWidth]) begin
+          remainder_q <= difference;
+          quotient_q  <= {quotient_q[ErrorWidth-3:0], 1'b1};
+        end else begin
+          remainder_q <= remainder_shifted;
+          quotient_q  <= {quotient_q[ErrorWidth-3:0], 1'b0};
+        end
+      end
+    end
+  end
+
+  // QUOTIENT WORDS
+  logic signed [ErrorWidth-1:0] quotient_value;
+  logic signed [ErrorWidth-1:0] error_value_q;
+  logic signed [ErrorWidth-1:0] ratio_value;
+
+  always_comb begin
+    if (zero_q) begin
+      quotient_value = '0;
+    end else if (saturate_q) begin
+      quotient_value = negative_q ? -ErrorWidth'(signed'({1'b0, {(ErrorWidth - 1) {1'b1}}})) :
+          {1'b0, {(ErrorWidth - 1) {1'b1}}};
+    end else begin
+      quotient_value = negative_q ? -{1'b0, quotient_q} : {1'b0, quotient_q};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_value_q <= '0;
+    end else if ((step_q == StepDivide) && pass_q && (count_q == 5'd0)) begin
+      error_value_q <= quotient_value;
+    end
+  end
+
+  // The pass 0 result is taken while pass 1 loads, and the pass 1 result is
+  // complete in StepDone.
+  assign ratio_value = quotient_value;
+
+  logic boundary_done;
+  assign boundary_done = (step_q == StepDone);
+
+  loop_error_t timing_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_error_q <= '0;
+    end else begin
+      timing_error_q.valid <= boundary_done && loop_run;
+      if (boundary_done) timing_error_q.value <= error_value_q;
+    end
+  end
+
+  // SETTLING
+  localparam int unsigned AverageWidth = ErrorWidth + 8;
+
+  logic signed [AverageWidth-1:0] average_q;
+  logic signed [AverageWidth-1:0] average_step;
+  logic signed [  ErrorWidth-1:0] average_value;
+  logic        [            15:0] settle_count_q;
+  logic        [  ErrorWidth-1:0] average_magnitude;
+  logic                           transitions_seen_q;
+
+  assign average_step = AverageWidth'((((AverageWidth + 1)'(error_value_q) <<< 8) -
+      (AverageWidth + 1)'(average_q)) >>> SettleAverageShift);
+  assign average_value = average_q[AverageWidth-1:8];
+  assign average_magnitude = average_value[ErrorWidth-1] ? -average_value : average_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      average_q      <= '0;
+      settle_count_q <= '0;
+    end else if (restart) begin
+      average_q      <= '0;
+      settle_count_q <= '0;
+    end else if (boundary_done) begin
+      average_q <= average_q + average_step;
+      if (transitions_seen_q && (average_magnitude < settle_thresh)) begin
+        if (settle_count_q != 16'hffff) settle_count_q <= settle_count_q + 16'd1;
+      end else begin
+        settle_count_q <= '0;
+      end
+    end
+  end
+
+  // TRANSITION BLOCKS, SCAN AND NO-TRANSITION
+  localparam int unsigned BlockSumWidth = ErrorWidth + 12;
+
+  logic        [             11:0] block_count_q;
+  logic signed [BlockSumWidth-1:0] block_sum_q;
+  logic signed [BlockSumWidth-1:0] block_next;
+  logic        [             16:0] notrans_count_q;
+  logic                            notrans_q;
+  logic                            scan_step_q;
+  logic                            block_end;
+  logic                            block_has_transitions;
+
+  assign block_next = block_sum_q + BlockSumWidth'(ratio_value);
+  assign block_end = boundary_done && (block_count_q + 12'd1 >= scan_len);
+  assign block_has_transitions = block_next > 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_count_q      <= '0;
+      block_sum_q        <= '0;
+      transitions_seen_q <= 1'b0;
+      notrans_count_q    <= '0;
+      scan_step_q        <= 1'b0;
+    end else if (restart) begin
+      block_count_q      <= '0;
+      block_sum_q        <= '0;
+      transitions_seen_q <= 1'b0;
+      notrans_count_q    <= '0;
+      scan_step_q        <= 1'b0;
+    end else begin
+      scan_step_q <= block_end && !block_has_transitions && loop_run;
+      if (block_end) begin
+        block_count_q      <= '0;
+        block_sum_q        <= '0;
+        transitions_seen_q <= block_has_transitions;
+        if (block_has_transitions) begin
+          notrans_count_q <= '0;
+        end else if (!notrans_count_q[16]) begin
+          notrans_count_q <= notrans_count_q + {5'd0, scan_len};
+        end
+      end else if (boundary_done) begin
+        block_count_q <= block_count_q + 12'd1;
+        block_sum_q   <= block_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notrans_q <= 1'b0;
+    end else if (!track_range) begin
+      notrans_q <= 1'b0;
+    end else if (pullin && (notrans_count_q >= {1'b0, notrans_len})) begin
+      notrans_q <= 1'b1;
+    end
+  end
+
+  assign timing_error = timing_error_q;
+  assign scan_step = scan_step_q;
+  assign settled = track_range && (settle_count_q >= settle_len);
+  assign no_transition = notrans_q && track_range;
+  assign error_average = average_value;
+
+endmodule
