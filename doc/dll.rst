@@ -1,0 +1,353 @@
+Code tracking loop
+==================
+
+``apd_dll`` keeps the replica aligned with the received code from code
+pull-in on. Dedicated early and late complex correlators integrate the
+baseband sample against the early and late chips over each half-symbol. A
+normalized early-minus-late power discriminator feeds a second-order loop
+filter whose output is a code-rate offset for the code NCO. The loop is wide
+and unaided during pull-in and the carrier sweep, and narrow and carrier-aided
+once the carrier is tracked. The discriminator and the loop filter run once
+per half-symbol, at least 770 cycles apart at 216 ksym/s, so they are
+sequential and share one adder and one divider.
+
+==================  ====================================================
+Module              Contents
+==================  ====================================================
+``apd_dll``         mode decode, configuration, status, update timing
+``apd_dll_corr``    early and late correlators, 48-sample cut, powers
+``apd_dll_disc``    normalizing shift-subtract divider
+``apd_dll_filter``  loop filter, aiding, settle detector
+``apd_dll_pkg``     local types and constants
+==================  ====================================================
+
+Ports
+-----
+
+============================  ===  ====================  ==============================================
+Port                          Dir  Type                  Meaning
+============================  ===  ====================  ==============================================
+``clk``                       in   logic                 333.33 MHz clock
+``rst_n``                     in   logic                 asynchronous reset, active low
+``codegen_dll_replica``       in   ``replica_t``         baseband sample with early and late chips
+``symsync_dll_hsym``          in   ``hsym_t``            half-symbol end strobe
+``hostif_dll_cfg``            in   ``dll_cfg_t``         configuration
+``supervisor_dll_ctrl``       in   ``sup_ctrl_t``        receive state
+``carrier_dll_doppler``       in   signed 32             carrier Doppler word
+``dll_codegen_loop``          out  signed 36             loop output, 2^-48 half-chip per sample
+``dll_codegen_aid``           out  signed 36             aiding term, same unit
+``dll_supervisor_settled``    out  logic                 level, the loop has settled
+``dll_hostif_status``         out  ``dll_status_t``      last discriminator and integrator
+============================  ===  ====================  ==============================================
+
+Configuration
+-------------
+
+==================  ====  ===========================================================
+Field               Bits  Meaning
+==================  ====  ===========================================================
+``pull_kp_shift``   5     proportional gain in pull-in, 2^shift in 2^-60 units
+``pull_ki_shift``   5     integral gain in pull-in
+``track_kp_shift``  5     proportional gain in track
+``track_ki_shift``  5     integral gain in track
+``settle_len``      8     updates below the threshold before ``settled``
+``settle_thresh``   16    threshold on the smoothed discriminator, 2^-15 units
+``aid_ratio``       24    Rc / f_RF in 2^-29 units, unsigned
+``corr_shift``      4     right shift of the coherent sums before squaring
+==================  ====  ===========================================================
+
+All fields are run-time fields. Every field is read when it is used, so a gain
+change takes effect at the next update.
+
+Modes
+-----
+
+The mode follows the receive state.
+
+=====================================  ==========  =======================================
+State                                  Mode        Behaviour
+=====================================  ==========  =======================================
+IDLE to PN_VERIFY                      off         all cleared, outputs zero
+CODE_PULLIN to CARRIER_VERIFY          pull        48-sample cut, pull gains, no aiding
+CARRIER_TRACK to DATA_VALID            track       full half-symbol, track gains, aided
+=====================================  ==========  =======================================
+
+In the off mode the correlators, powers, integrator, aiding state, settle
+detector and outputs are held at zero, from the cycle after the state is seen.
+An update still in progress is dropped. The integrator thus starts at zero at
+pull-in, because the acquisition bin already carries the acquisition rate.
+
+Correlators
+-----------
+
+Sample flow
+~~~~~~~~~~~
+
+Every replica with ``valid`` set and ``slewing`` clear, in a cycle whose state
+is pull or track, is correlated. A chip bit b stands for v = 1 - 2b.
+
+* ``E.re += v_early * sample.re`` and ``E.im += v_early * sample.im``
+* ``L.re += v_late * sample.re`` and ``L.im += v_late * sample.im``
+
+The four coherent sums are 24 bits signed and saturate at -2^23 and 2^23 - 1
+after every addition. Samples with ``slewing`` set are not counted at all.
+
+Pieces
+~~~~~~
+
+The coherent sums are emptied into the power stage in pieces.
+
+* In pull mode (state of the sample's ``valid`` cycle), the piece ends after
+  the 48th correlated sample since the piece began. This cut keeps a residual
+  carrier of up to 120 kHz from nulling the arms at low symbol rates.
+* A ``symsync_dll_hsym`` strobe ends the piece and the half-symbol. A strobe in
+  the same cycle as a replica takes that sample into the piece first.
+
+A piece ends with its last sample in it, and the next sample starts a new
+piece from zero. After a change from track to pull mode, the first pull-mode
+sample that finds 48 or more samples in the piece ends it. A half-symbol that ends right after a cut ends with an empty
+piece, which adds nothing. At 216 ksym/s a half-symbol is 48.2 samples, so
+most half-symbols hold one piece of 48 samples and one of 0 or 1 sample.
+
+Powers
+~~~~~~
+
+Each of the four sums x of a piece is requantized and squared.
+
+* ``y = clamp(x >>> corr_shift, -32768, 32767)``, where ``>>>`` is an
+  arithmetic shift (floor)
+* ``PE += yE.re^2 + yE.im^2`` and ``PL += yL.re^2 + yL.im^2``
+
+``PE`` and ``PL`` are 40 bits unsigned and saturate at 2^40 - 1. They hold the
+noncoherent sum over the pieces of one half-symbol.
+
+Update timing
+-------------
+
+Let u be the cycle in which ``symsync_dll_hsym.valid`` is high. In cycle
+u + 8 the half-symbol is closed. ``PE`` and ``PL`` are taken and cleared, and
+the mode and ``carrier_dll_doppler`` are read for the update. The outputs
+``dll_codegen_loop`` and ``dll_codegen_aid`` and the status take their new
+values at the end of cycle u + 100, so they are first seen in cycle u + 101.
+The settle flag follows one cycle later. A strobe while the state is in the
+off mode does nothing. Strobes must be at least 96 cycles apart. A half-symbol
+that closes while the previous update is still running is dropped, and the
+checker reports it.
+
+Discriminator
+-------------
+
+The discriminator D is (PE - PL) / (PE + PL) in 16 bits signed, 2^-15 units.
+The shift-subtract unit forms it as follows.
+
+#. ``s = PE + PL`` (41 bits) and ``d = PE - PL``. If s is 0, D = 0.
+#. z is the number of leading zeros of s in 41 bits. ``S = (s << z)[40:24]``
+   and ``M = (|d| << z)[40:24]``, both 17 bits.
+#. ``Q = floor(M * 2^15 / S)`` by 16 steps of restoring division.
+#. ``D = sign(d) * min(Q, 32767)``.
+
+D is positive when the early arm is stronger, that is when the replica is
+late, and the loop then raises the code rate. With rectangular chips, half-chip
+spacing and a half-symbol signal-to-noise ratio rho = C Th / N0, the mean
+slope near zero error is about
+
+* ``Kd = 4 rho / (rho + 4)`` per chip, or ``2 rho / (rho + 4)`` per
+  half-chip.
+
+The normalization by the total power makes the slope follow the
+signal-to-noise ratio. At 51.3 dB-Hz and 216 ksym/s (rho = 0.312) it is 0.145
+per half-chip, 14 times below its high-SNR value.
+
+Loop filter
+-----------
+
+The integrator I is 48 bits signed in units of 2^-60 half-chip per sample. Its
+top 36 bits are the code rate in the unit of the NCO, 2^-48 half-chip per
+sample, and the 12 bits below keep small integral steps from being lost. For
+update k with discriminator D, and with kp and ki the shifts of the current
+mode,
+
+* ``I[k] = sat48(I[k-1] + F[k] + D * 2^ki)``
+* ``loop[k] = sat36(floor((I[k] + D * 2^kp) / 2^12))``
+
+where F[k] is the aiding fold (below) and sat48 and sat36 clamp to the signed
+range of that width. The proportional term is not stored. The filter is a
+type-2 loop in code phase. With N samples per half-symbol and Th the
+half-symbol time, its coefficients per update are
+
+* ``K1 = N Kd 2^(kp - 60)`` and ``K2 = N Kd 2^(ki - 60)``,
+
+with Kd in 2^-15 units per half-chip, which gives ``wn = sqrt(K2) / Th`` and
+``zeta = K1 / (2 sqrt(K2))``.
+
+Aiding
+~~~~~~
+
+Aiding follows the carrier Doppler word w (2^-32 cycle per clock, 0.0776 Hz).
+Let w[k] be the word read for update k.
+
+* The first update in track mode engages aiding. It stores ``w_ref = w[k]``
+  and sets ``aid[k] = 0``, so the code rate has no step.
+* Every later update in track mode sets
+  ``aid[k] = sat36(floor(aid_ratio * (w[k] - w_ref) / 2^8))``.
+* The first update in pull mode after aiding was engaged disengages it. It adds
+  ``F[k] = aid[k-1] * 2^12`` to the integrator in the same update and sets
+  ``aid[k] = 0``.
+* F[k] is 0 in every other update.
+
+Between updates ``dll_codegen_aid`` holds its value, so a fold uses the last
+aided value, not a word that the resumed sweep has already moved. The
+total offset ``loop + aid`` therefore changes at both switches only by the
+loop filter terms of that update. The product of the 33-bit word difference and
+the 24-bit ratio is formed by a sequential shift-add multiplier.
+
+A word step of one LSB moves the code rate by Rc / f_RF x 2^21 in 2^-48 units,
+and ``aid_ratio`` = Rc / f_RF x 2^29 gives exactly that after the shift by 8.
+
+Settle detector
+---------------
+
+A single discriminator is noise-dominated at the design point (a uniform-like
+spread with an rms near 0.58), so the detector works on a smoothed value.
+
+* ``A[k] = A[k-1] + D - floor(A[k-1] / 64)``, 23 bits signed, starting at 0
+  at pull-in.
+* The update counts as quiet when ``|floor(A[k] / 64)| < settle_thresh``.
+* ``settle_count`` counts consecutive quiet updates, saturating at 255, and a
+  loud update clears it.
+* ``dll_supervisor_settled`` is high while ``settle_count >= settle_len`` and
+  the mode is not off.
+
+The smoothing has a time constant of 64 updates (148 µs at 216 ksym/s), which
+brings the rms near 0.05 at the design point. Note that a normalized
+discriminator also averages to zero when the code is lost, so this flag says
+that the loop transient has ended. Loss of the code is detected by the
+acquisition hold-in.
+
+Status
+------
+
+==================  ====  ==========================================
+Field               Bits  Meaning
+==================  ====  ==========================================
+``discriminator``   16    D of the latest update
+``integrator``      36    ``I[47:12]`` after the latest update
+==================  ====  ==========================================
+
+Fixed-point formats
+-------------------
+
+=====================  ===========  ==============================  ==========
+Quantity               Width        Unit                            Overflow
+=====================  ===========  ==============================  ==========
+coherent sums          24 signed    baseband LSB                    saturates
+requantized sums y     16 signed    2^corr_shift LSB                clamped
+``PE``, ``PL``         40 unsigned  2^(2 corr_shift) LSB^2          saturates
+D                      16 signed    2^-15                           clamped
+I                      48 signed    2^-60 half-chip per sample      saturates
+``loop``, ``aid``      36 signed    2^-48 half-chip per sample      saturates
+A                      23 signed    2^-21                           cannot
+=====================  ===========  ==============================  ==========
+
+Quantization budget
+~~~~~~~~~~~~~~~~~~~
+
+* The coherent sums are exact. With ``corr_shift`` = 0 the requantization is
+  exact too. Otherwise the rule below puts the noise in y between 2^11 and 2^12
+  LSB rms, so the floor adds noise 77 dB below it, and the clamp sits at least
+  18 dB above it.
+* The powers are exact. The normalization keeps 17 significant bits, and the
+  quotient is floored, so D is within 3 LSB (1e-4) of the exact ratio, against a
+  noise of about 0.58 per update.
+* The integrator keeps 12 bits below the output LSB, so the smallest integral
+  step at the design point (2^ki x 2^-60 with ki = 8) is kept whole. The output
+  floor to 2^-48 half-chip per sample (3.7e-8 chip/s) is removed by the
+  integrator.
+* ``aid_ratio`` resolves Rc / f_RF to 2^-29, a relative error below 2e-6 at
+  the design point, which the integrator also removes.
+
+Timing and area
+---------------
+
+The loop filter adds 52-bit operands as two 26-bit halves with a registered
+carry, and the aiding product is a shift-add over 24 cycles, because an update
+has at least 770 cycles. We synthesized the unit alone in the ASAP7 flow at
+the slow corner with 30% of the period as input and output delay. Before
+placement the worst setup slack is +1.0 ns at 3.0 ns, on the saturating add of
+the correlators, and the unit has about 9,700 cells. Layout was not run.
+
+Settings at the design point
+----------------------------
+
+The design point is 216 ksym/s (N = 48.2 samples, Th = 2.315 µs), 3.08 Mchip/s
+and an S-band carrier of 2.1 GHz. The gains are set for 51.3 dB-Hz (Kd = 0.145
+per half-chip, 4748 in 2^-15 units). They scale with Kd, so the bandwidths
+halve at 48.3 dB-Hz and grow about fivefold at 60 dB-Hz.
+
+==================  =======  ==============================================================
+Field               Value    Formula or reason
+==================  =======  ==============================================================
+``pull_kp_shift``   29       K1 = 1.07e-4, with ki below BL = 18 Hz and zeta = 0.66
+``pull_ki_shift``   15       K2 = 6.5e-9
+``track_kp_shift``  26       K1 = 1.33e-5, with ki below BL = 1.9 Hz and zeta = 0.94
+``track_ki_shift``  8        K2 = 5.1e-11
+``settle_len``      64       updates, 148 µs
+``settle_thresh``   4096     0.125, about 2.4 times the smoothed noise rms
+``aid_ratio``       787411   round(Rc / f_RF x 2^29) = round(3.08e6 / 2.1e9 x 2^29)
+``corr_shift``      0        smallest shift with sigma sqrt(48) / 2^shift below 2^12
+==================  =======  ==============================================================
+
+The baseband noise is about 401 LSB rms per rail with the AGC at its design
+reference, so a 48-sample sum has a noise of 2778 LSB rms and needs no shift.
+In general ``corr_shift`` is the smallest value with sigma sqrt(N) below
+2^(12 + corr_shift), where N is the longest piece (48 before carrier lock, the
+half-symbol after). Each step covers 6 dB of level or a factor of 4 in N.
+
+At another symbol rate the proportional shifts stay, because K1 / Th does not
+depend on N. The integral shifts grow by log2(N / 48.2) rounded, since K2 /
+Th^2 falls with N (at 10 ksym/s, ``pull_ki_shift`` = 19).
+
+The pull-in loop follows 500 Hz/s of Doppler rate (0.73 chip/s^2 of code
+Doppler rate at 3.08 Mchip/s) with a steady error of 6e-4 chip. The pull-in
+range is set by the acquisition bins, which leave at most a quarter chip of
+slip per dwell.
+
+Verification notes
+------------------
+
+The bound checker ``dv/checkers/apd_dll_checker.sv`` recomputes each update from
+D, the Doppler word, the mode and the gains with its own arithmetic and checks
+both outputs and the integrator. At aiding engagement and at each fold it also
+checks that ``loop + aid`` moved by no more than the loop-filter terms of that
+update and that the aiding term is zero. It checks that both outputs are zero
+whenever the mode has been off for a cycle, that the discriminator is done
+before every commit, that no half-symbol closes while an update runs, and that
+no piece reaches the power stage while it is busy.
+
+The testbench ``dv/tb/dll_smoke`` closes the loop through ``apd_codegen``. It
+builds a Bi-phase-L, Gold-coded baseband with rectangular chips and white noise
+at 401 LSB rms per rail, runs the hardware from CODE_PULLIN on with the design
+gains, and drives the Doppler word as a carrier loop in track would. Every
+replica sample is compared with a C++ model of the code NCO, the chips and the
+shaped value, and every discriminator with a C++ model of the correlators and
+the divider. It also checks that the loop output changes only 101 cycles after
+a strobe. The code error is the received code position minus the replica
+position.
+
+=============  ===============================================  ==========================  ==================
+Test           Condition                                        Code error, last part       Rate, true
+=============  ===============================================  ==========================  ==================
+pullin_55      55 dB-Hz, 10 kHz, no bin, 0.25 chip start        mean 0.003, rms 0.005 chip  14.60, 14.67 chip/s
+cut_10k        10 ksym/s, 30 kHz residual carrier, ki = 19      mean -0.007, rms 0.009      14.22, 14.67
+aided_ramp     500 Hz/s, track at 50 ms, carrier loss at 80 ms  mean -0.031, rms 0.031      30.09, 29.41
+pn_loss        PN loss in track                                 outputs zero from the loss
+pullin_5m      5 Mchip/s, -20 kHz                               mean 0.014, rms 0.035       -46.78, -47.62
+pullin_500k    0.5 Mchip/s, 54.7 dB-Hz, 30 kHz                  mean -0.003, rms 0.010      8.48, 7.14
+=============  ===============================================  ==========================  ==================
+
+In aided_ramp the largest code error within 10 ms of either switch was 0.026
+chip, and in pn_loss 0.047 chip. All six tests pass with every checker
+assertion on. The tests use ideal rectangular chips, so at 5 Mchip/s (25/6
+samples per chip) the error wanders by a few hundredths of a chip as the chip
+edges move across the sample grid. The statistics at 48.3 dB-Hz and the
+front-end filter are left to the tracking subsystem tests.

@@ -1,0 +1,256 @@
+// Chip accounting, slew and timing checks for the code generator.
+module apd_codegen_checker
+  import apd_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input bb_t                                bb,
+    input codegen_cfg_t                       cfg,
+    input sup_ctrl_t                          ctrl,
+    input logic signed  [CodeOffsetWidth-1:0] bin,
+    input logic signed  [CodeOffsetWidth-1:0] loop,
+    input logic signed  [CodeOffsetWidth-1:0] aid,
+    input slew_t                              slew,
+    input logic                               busy,
+    input replica_t                           replica,
+    input logic                               design_pending,  // carry waiting for the next sample
+    input logic                               design_step,     // half-chip register steps
+    input logic                               design_absorb,
+    input logic                               design_advance
+);
+
+  localparam int unsigned MaxPeriod = 1 << CodePeriodWidth;
+
+  // MODEL STATE
+  bit              code_table         [MaxPeriod];
+  logic            idle;
+  logic            apply;
+  longint unsigned model_acc;
+  logic            model_pending;
+  logic            model_active;
+  logic            model_advance;
+  int unsigned     model_left;
+  int unsigned     design_taken;
+  int unsigned     requested;
+  logic            idle_q;
+  longint unsigned model_phase;
+  longint unsigned model_phase_q1;
+  logic            model_stepped_q1;
+  logic            model_slewing_q1;
+  logic            valid_q1;
+  logic            prompt_zero_q;
+  longint unsigned period_half;
+  logic            model_step;
+  logic            model_absorb;
+  logic            model_advance_step;
+
+  assign idle = ctrl.state == RxIdle;
+  assign apply = bb.valid & ~idle;
+  assign period_half = (cfg.period == '0) ? 64'd2 : 2 * longint'(cfg.period);
+
+  function automatic bit lfsr_bit(input logic [LfsrStagesMax-1:0] state, input int stages);
+    return state[stages-1];
+  endfunction
+
+  // Build the code of one period with plain integer arithmetic.
+  task automatic build_table();
+    logic [LfsrStagesMax-1:0] state1;
+    logic [LfsrStagesMax-1:0] state2;
+    int stages1;
+    int stages2;
+    bit feedback;
+    stages1 = int'(cfg.lfsr1_len) + 1;
+    stages2 = int'(cfg.lfsr2_len) + 1;
+    state1  = cfg.lfsr1_init & LfsrStagesMax'((1 << stages1) - 1);
+    state2  = cfg.lfsr2_init & LfsrStagesMax'((1 << stages2) - 1);
+    for (int j = 0; j < int'(cfg.period); j++) begin
+      code_table[j] = lfsr_bit(state1, stages1) ^ (cfg.gold & lfsr_bit(state2, stages2));
+      feedback = 1'b0;
+      for (int k = 1; k <= stages1; k++) if (cfg.lfsr1_taps[k-1]) feedback ^= state1[k-1];
+      state1   = LfsrStagesMax'({state1, feedback}) & LfsrStagesMax'((1 << stages1) - 1);
+      feedback = 1'b0;
+      for (int k = 1; k <= stages2; k++) if (cfg.lfsr2_taps[k-1]) feedback ^= state2[k-1];
+      state2 = LfsrStagesMax'({state2, feedback}) & LfsrStagesMax'((1 << stages2) - 1);
+    end
+  endtask
+
+  function automatic bit chip_at(input longint unsigned half_chip);
+    return code_table[int'((half_chip%period_half)/2)];
+  endfunction
+
+  // NCO AND SLEW MODEL
+  always_comb begin
+    model_absorb       = apply & model_active & ~model_advance & model_pending;
+    model_advance_step = ~apply & model_active & model_advance;
+    model_step         = ~idle & ((apply & model_pending & ~model_absorb) | model_advance_step);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    longint signed total;
+    if (!rst_n) begin
+      model_acc <= 0;
+      model_pending <= 1'b0;
+      model_active <= 1'b0;
+      model_advance <= 1'b0;
+      model_left <= 0;
+      design_taken <= 0;
+      requested <= 0;
+      idle_q <= 1'b1;
+      model_phase <= 2;
+      model_phase_q1 <= 2;
+      model_stepped_q1 <= 1'b0;
+      model_slewing_q1 <= 1'b0;
+      valid_q1 <= 1'b0;
+      prompt_zero_q <= 1'b0;
+    end else begin
+      valid_q1 <= bb.valid;
+      idle_q   <= idle;
+      if (replica.valid) prompt_zero_q <= replica.phase[HalfChipWidth-1:1] == '0;
+      else if (idle) prompt_zero_q <= 1'b0;
+      if (bb.valid) begin
+        model_stepped_q1 <= apply & model_pending & ~model_absorb;
+        model_slewing_q1 <= model_active & ~idle;
+      end
+      if (valid_q1) model_phase_q1 <= model_phase;
+      if (idle) begin
+        model_acc <= 0;
+        model_pending <= 1'b0;
+        model_active <= 1'b0;
+        model_phase <= 2;
+      end else begin
+        if (idle_q) build_table();
+        if (apply) begin
+          total = longint'(cfg.chip_rate) + longint'(bin) + longint'(loop) + longint'(aid);
+          if (total < 0) total = 0;
+          if (total > 64'h0000_FFFF_FFFF_FFFF) total = 64'h0000_FFFF_FFFF_FFFF;
+          model_pending <= ((model_acc + longint'(total)) >> CodeNcoWidth) != 0;
+          model_acc <= (model_acc + longint'(total)) & 64'h0000_FFFF_FFFF_FFFF;
+        end
+        if (model_step) model_phase <= (model_phase + 1) % period_half;
+        if (slew.valid && !model_active) begin
+          model_active <= slew.count != 0;
+          model_advance <= slew.advance;
+          model_left <= int'(slew.count);
+        end else if (model_absorb || model_advance_step) begin
+          model_left <= model_left - 1;
+          if (model_left == 1) model_active <= 1'b0;
+        end
+        if (slew.valid && !busy) begin
+          requested <= int'(slew.count);
+          design_taken <= 0;
+        end else if (design_absorb || design_advance) begin
+          design_taken <= design_taken + 1;
+        end
+      end
+    end
+  end
+
+  // CHIP ACCOUNTING
+  always_ff @(posedge clk) begin
+    if (rst_n && !idle) begin
+      if (apply) begin
+        assert (design_pending == model_pending)
+        else $error("codegen: NCO carry %0b, model %0b", design_pending, model_pending);
+      end
+      assert (design_step == model_step)
+      else $error("codegen: register step %0b, model %0b", design_step, model_step);
+      assert (design_absorb == model_absorb && design_advance == model_advance_step)
+      else $error("codegen: slew step mismatch");
+      assert (busy == model_active)
+      else $error("codegen: busy %0b, model %0b", busy, model_active);
+      assert (busy || apply || !design_step)
+      else $error("codegen: step between samples outside a slew");
+      if (!busy && $past(busy) === 1'b1 && !idle_q) begin
+        assert (design_taken == requested)
+        else $error("codegen: slew of %0d ended after %0d steps", requested, design_taken);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && replica.valid && !idle && $past(idle, 2) === 1'b0 && $past(idle, 3) === 1'b0) begin
+      assert (longint'(replica.phase) == model_phase_q1)
+      else $error("codegen: phase %0d, counted %0d", replica.phase, model_phase_q1);
+      assert (replica.prompt == chip_at(
+          model_phase_q1
+      ) && replica.early == chip_at(
+          model_phase_q1 + 1
+      ) && replica.late == chip_at(
+          model_phase_q1 + period_half - 1
+      ))
+      else
+        $error(
+            "codegen: chips E/P/L %0b%0b%0b differ from the code at half-chip %0d",
+            replica.early,
+            replica.prompt,
+            replica.late,
+            model_phase_q1
+        );
+      assert (replica.step == model_stepped_q1 && replica.slewing == model_slewing_q1)
+      else $error("codegen: step or slewing flag differs from the model");
+      assert (replica.epoch == (replica.phase[HalfChipWidth-1:1] == '0 && !prompt_zero_q))
+      else $error("codegen: epoch flag at phase %0d", replica.phase);
+    end
+  end
+
+  // VALID TIMING AND HANDSHAKE
+  property replica_follows_sample;
+    @(posedge clk) disable iff (!rst_n) bb.valid |-> ##2 replica.valid;
+  endproperty
+
+  property replica_has_sample;
+    @(posedge clk) disable iff (!rst_n) replica.valid |-> $past(
+        bb.valid, 2
+    );
+  endproperty
+
+  property replica_carries_sample;
+    @(posedge clk) disable iff (!rst_n) replica.valid |-> replica.sample == $past(
+        bb.sample, 2
+    );
+  endproperty
+
+  property busy_after_accept;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        busy
+    ) |-> $past(
+        slew.valid && !busy && slew.count != '0 && ctrl.state != RxIdle
+    );
+  endproperty
+
+  property idle_not_busy;
+    @(posedge clk) disable iff (!rst_n) $past(
+        ctrl.state == RxIdle
+    ) |-> !busy;
+  endproperty
+
+  assert property (replica_follows_sample)
+  else $error("codegen: replica not 2 cycles after sample");
+  assert property (replica_has_sample)
+  else $error("codegen: replica without a sample");
+  assert property (replica_carries_sample)
+  else $error("codegen: replica sample changed");
+  assert property (busy_after_accept)
+  else $error("codegen: busy without an accepted request");
+  assert property (idle_not_busy)
+  else $error("codegen: busy in IDLE");
+
+endmodule
+
+bind apd_codegen apd_codegen_checker u_codegen_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bb            (frontend_codegen_bb),
+    .cfg           (hostif_codegen_cfg),
+    .ctrl          (supervisor_codegen_ctrl),
+    .bin           (acq_codegen_bin),
+    .loop          (dll_codegen_loop),
+    .aid           (dll_codegen_aid),
+    .slew          (acq_codegen_slew),
+    .busy          (codegen_acq_slew_busy),
+    .replica       (codegen_chain_replica),
+    .design_pending(u_chips.nco_chips_step_q),
+    .design_step   (u_chips.register_step),
+    .design_absorb (u_chips.absorb),
+    .design_advance(u_chips.advance_step)
+);

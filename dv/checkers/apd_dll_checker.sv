@@ -1,0 +1,193 @@
+// Loop filter, aiding continuity and update timing checks for the code loop.
+module apd_dll_checker
+  import apd_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input sup_ctrl_t                         ctrl,
+    input dll_cfg_t                          cfg,
+    input logic signed [   DopplerWidth-1:0] doppler,
+    input logic signed [CodeOffsetWidth-1:0] loop,
+    input logic signed [CodeOffsetWidth-1:0] aid,
+    input logic                              settled,
+    input dll_status_t                       status,
+    input logic                              close,       // a half-symbol closes
+    input logic                              start,       // its update starts
+    input logic                              commit,      // outputs take the update
+    input logic                              disc_done,
+    input logic signed [               15:0] disc_value,
+    input logic                              piece_dump,
+    input logic                              power_busy
+);
+
+  localparam longint IntegMax = (64'sd1 <<< 47) - 1;
+  localparam longint IntegMin = -(64'sd1 <<< 47);
+  localparam longint OutMax = (64'sd1 <<< 35) - 1;
+  localparam longint OutMin = -(64'sd1 <<< 35);
+
+  logic   off;
+  logic   off_q;
+  logic   track_at_close;
+  longint doppler_at_close;
+  logic   done_seen;
+  longint model_integ;
+  longint model_aid;
+  longint model_loop;
+  longint model_reference;
+  logic   model_engaged;
+  longint last_proportional;
+  logic   compare_next;
+  longint expect_loop;
+  longint expect_aid;
+  longint expect_integ;
+  logic   switch_update;
+  longint switch_bound;
+  longint total_before;
+
+  assign off = ctrl.state < RxCodePullin;
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  function automatic longint magnitude(input longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // REFERENCE UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    longint d;
+    longint fold;
+    longint integ;
+    longint proportional;
+    longint new_aid;
+    logic engaged;
+    int kp;
+    int ki;
+    if (!rst_n) begin
+      off_q <= 1'b1;
+      track_at_close <= 1'b0;
+      doppler_at_close <= 0;
+      done_seen <= 1'b0;
+      model_integ <= 0;
+      model_aid <= 0;
+      model_loop <= 0;
+      model_reference <= 0;
+      model_engaged <= 1'b0;
+      last_proportional <= 0;
+      compare_next <= 1'b0;
+      switch_update <= 1'b0;
+    end else begin
+      off_q <= off;
+      compare_next <= 1'b0;
+      if (off) begin
+        model_integ <= 0;
+        model_aid <= 0;
+        model_loop <= 0;
+        model_engaged <= 1'b0;
+        last_proportional <= 0;
+        done_seen <= 1'b0;
+      end else begin
+        if (start) begin
+          track_at_close <= ctrl.state >= RxCarrierTrack;
+          doppler_at_close <= longint'(doppler);
+          done_seen <= 1'b0;
+        end
+        if (disc_done) done_seen <= 1'b1;
+        if (commit) begin
+          d = longint'(disc_value);
+          kp = track_at_close ? int'(cfg.track_kp_shift) : int'(cfg.pull_kp_shift);
+          ki = track_at_close ? int'(cfg.track_ki_shift) : int'(cfg.pull_ki_shift);
+          fold = (model_engaged && !track_at_close) ? (model_aid <<< 12) : 0;
+          integ = clamp(model_integ + fold + (d <<< ki), IntegMin, IntegMax);
+          proportional = d <<< kp;
+          engaged = model_engaged;
+          if (track_at_close && !engaged) begin
+            new_aid = 0;
+            model_reference <= doppler_at_close;
+            model_engaged   <= 1'b1;
+          end else if (track_at_close) begin
+            new_aid = clamp((longint'(cfg.aid_ratio) * (doppler_at_close - model_reference)) >>> 8,
+                            OutMin, OutMax);
+          end else begin
+            new_aid = 0;
+            model_engaged <= 1'b0;
+          end
+          expect_integ <= integ;
+          expect_loop <= clamp((integ + proportional) >>> 12, OutMin, OutMax);
+          expect_aid <= new_aid;
+          model_integ <= integ;
+          model_aid <= new_aid;
+          model_loop <= clamp((integ + proportional) >>> 12, OutMin, OutMax);
+          total_before <= model_loop + model_aid;
+          switch_update <= (track_at_close != engaged);
+          switch_bound <= (magnitude(
+              proportional
+          ) + magnitude(
+              last_proportional
+          ) + magnitude(
+              d <<< ki
+          )) / 4096 + 2;
+          last_proportional <= proportional;
+          compare_next <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // OUTPUT CHECKS
+  always_ff @(posedge clk) begin
+    if (rst_n && compare_next && !off) begin
+      assert (longint'(loop) == expect_loop && longint'(aid) == expect_aid)
+      else
+        $error("dll: loop %0d aid %0d, expected %0d and %0d", loop, aid, expect_loop, expect_aid);
+      assert (longint'($signed(status.integrator)) == (expect_integ >>> 12))
+      else $error("dll: integrator %0d, expected %0d", status.integrator, expect_integ >>> 12);
+      if (switch_update) begin
+        assert (magnitude(longint'(loop) + longint'(aid) - total_before) <= switch_bound)
+        else
+          $error(
+              "dll: code rate stepped by %0d at an aiding switch (bound %0d)",
+              longint'(loop) + longint'(aid) - total_before,
+              switch_bound
+          );
+        assert (aid == '0)
+        else $error("dll: aiding not zero at engagement or fold");
+      end
+    end
+    if (rst_n && off_q) begin
+      assert (loop == '0 && aid == '0 && !settled)
+      else $error("dll: outputs not zero below CODE_PULLIN");
+    end
+    if (rst_n && !off) begin
+      assert (!(close && !start))
+      else $error("dll: half-symbol closed while the previous update was running");
+      if (commit) begin
+        assert (done_seen || disc_done)
+        else $error("dll: discriminator not done at the commit");
+      end
+      assert (!(piece_dump && power_busy))
+      else $error("dll: piece dumped while the power stage was busy");
+    end
+  end
+
+endmodule
+
+bind apd_dll apd_dll_checker u_dll_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctrl      (supervisor_dll_ctrl),
+    .cfg       (hostif_dll_cfg),
+    .doppler   (carrier_dll_doppler),
+    .loop      (dll_codegen_loop),
+    .aid       (dll_codegen_aid),
+    .settled   (dll_supervisor_settled),
+    .status    (dll_hostif_status),
+    .close     (close),
+    .start     (start),
+    .commit    (commit),
+    .disc_done (u_disc.disc_filter_done_q),
+    .disc_value(u_disc.disc_filter_value_q),
+    .piece_dump(u_corr.dump),
+    .power_busy(u_corr.seq_q != '0)
+);

@@ -1,0 +1,56 @@
+// Code generator and code loop joined as in the top level, for the code loop smoke test.
+module apd_tb_dll_smoke
+  import apd_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  bb_t                                   tb_chain_bb,
+    input  codegen_cfg_t                          tb_codegen_cfg,
+    input  dll_cfg_t                              tb_dll_cfg,
+    input  sup_ctrl_t                             tb_chain_ctrl,
+    input  hsym_t                                 tb_dll_hsym,
+    input  logic signed     [   DopplerWidth-1:0] tb_dll_doppler,
+    input  logic signed     [CodeOffsetWidth-1:0] tb_codegen_bin,
+    output replica_t                              codegen_tb_replica,
+    output logic signed     [CodeOffsetWidth-1:0] dll_tb_loop,
+    output logic signed     [CodeOffsetWidth-1:0] dll_tb_aid,
+    output logic                                  dll_tb_settled,
+    output dll_status_t                           dll_tb_status,
+    output codegen_status_t                       codegen_tb_status
+);
+
+  logic codegen_tb_busy;
+  logic unused_busy;
+
+  assign unused_busy = codegen_tb_busy;
+
+  apd_codegen u_codegen (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .frontend_codegen_bb    (tb_chain_bb),
+      .hostif_codegen_cfg     (tb_codegen_cfg),
+      .supervisor_codegen_ctrl(tb_chain_ctrl),
+      .acq_codegen_bin        (tb_codegen_bin),
+      .dll_codegen_loop       (dll_tb_loop),
+      .dll_codegen_aid        (dll_tb_aid),
+      .acq_codegen_slew       ('0),
+      .codegen_acq_slew_busy  (codegen_tb_busy),
+      .codegen_chain_replica  (codegen_tb_replica),
+      .codegen_hostif_status  (codegen_tb_status)
+  );
+
+  apd_dll u_dll (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .codegen_dll_replica   (codegen_tb_replica),
+      .symsync_dll_hsym      (tb_dll_hsym),
+      .hostif_dll_cfg        (tb_dll_cfg),
+      .supervisor_dll_ctrl   (tb_chain_ctrl),
+      .carrier_dll_doppler   (tb_dll_doppler),
+      .dll_codegen_loop      (dll_tb_loop),
+      .dll_codegen_aid       (dll_tb_aid),
+      .dll_supervisor_settled(dll_tb_settled),
+      .dll_hostif_status     (dll_tb_status)
+  );
+
+endmodule

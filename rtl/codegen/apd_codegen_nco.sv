@@ -1,0 +1,232 @@
+// Code NCO with its rate sum, half-chip length divider and edge distances.
+module apd_codegen_nco
+  import apd_pkg::*;
+  import apd_codegen_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic mode_nco_restart,
+    input logic mode_nco_divide,  // recompute the half-chip length
+    input logic input_nco_valid,  // sample accepted outside IDLE
+    input logic [CodeNcoWidth-1:0] hostif_nco_chip_rate,
+    input logic signed [CodeOffsetWidth-1:0] acq_nco_bin,
+    input logic signed [CodeOffsetWidth-1:0] dll_nco_loop,
+    input logic signed [CodeOffsetWidth-1:0] dll_nco_aid,
+    output logic nco_chips_step_q,  // carry for the next sample
+    output edge_distance_t nco_shape_distance_q,
+    output logic signed [CodeOffsetWidth-1:0] nco_status_offset_q
+);
+
+  localparam int unsigned Stages = 9;
+  localparam int unsigned LowWidth = CodeNcoWidth / 2;
+  localparam int unsigned HighWidth = CodeNcoWidth - LowWidth;
+  localparam int unsigned DivStepWidth = 5;
+  localparam int unsigned DivisorWidth = 20;
+  localparam logic signed [CodeOffsetWidth-1:0] OffsetMax = {1'b0, {(CodeOffsetWidth - 1) {1'b1}}};
+  localparam logic signed [CodeOffsetWidth-1:0] OffsetMin = {1'b1, {(CodeOffsetWidth - 1) {1'b0}}};
+
+  logic        [          Stages-1:0] stage_q;
+  logic signed [ CodeOffsetWidth-1:0] bin_q;
+  logic signed [ CodeOffsetWidth-1:0] loop_q;
+  logic signed [ CodeOffsetWidth-1:0] aid_q;
+  logic signed [  OffsetSumWidth-1:0] partial_q;
+  logic signed [  OffsetSumWidth-1:0] offset_q;
+  logic        [        LowWidth-1:0] total_low_q;
+  logic                               total_carry_q;
+  logic signed [       HighWidth+1:0] total_high_q;
+  logic        [    CodeNcoWidth-1:0] inc_q;
+  logic        [        LowWidth-1:0] acc_low_q;
+  logic                               acc_carry_q;
+  logic        [    CodeNcoWidth-1:0] acc_q;
+  logic        [HalfChipLenWidth-1:0] half_chip_len_q;
+  logic        [   DistanceWidth-1:0] product_q;
+
+  logic        [          LowWidth:0] total_low_sum;
+  logic signed [       HighWidth+1:0] total_high_sum;
+  logic        [          LowWidth:0] acc_low_sum;
+  logic        [         HighWidth:0] acc_high_sum;
+  logic        [   DistanceWidth-1:0] half_chip_len_wide;
+  logic                               distance_en;
+
+  // STAGE TOKENS
+  // A restart drops every sample in flight, so the first sample after IDLE
+  // starts from a clean phase.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else if (mode_nco_restart) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[Stages-2:0], input_nco_valid};
+    end
+  end
+
+  // RATE SUM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_q  <= '0;
+      loop_q <= '0;
+      aid_q  <= '0;
+    end else if (input_nco_valid) begin
+      bin_q  <= acq_nco_bin;
+      loop_q <= dll_nco_loop;
+      aid_q  <= dll_nco_aid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q <= '0;
+    end else if (stage_q[0]) begin
+      partial_q <= OffsetSumWidth'(bin_q) + OffsetSumWidth'(loop_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+    end else if (stage_q[1]) begin
+      offset_q <= partial_q + OffsetSumWidth'(aid_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_status_offset_q <= '0;
+    end else if (stage_q[2]) begin
+      if (offset_q > OffsetSumWidth'(OffsetMax)) nco_status_offset_q <= OffsetMax;
+      else if (offset_q < OffsetSumWidth'(OffsetMin)) nco_status_offset_q <= OffsetMin;
+      else nco_status_offset_q <= CodeOffsetWidth'(offset_q);
+    end
+  end
+
+  // INCREMENT, SPLIT CARRY
+  assign total_low_sum = {1'b0, hostif_nco_chip_rate[LowWidth-1:0]} + {1'b0, offset_q[LowWidth-1:0]};
+  assign total_high_sum = $signed(
+      {2'b00, hostif_nco_chip_rate[CodeNcoWidth-1:LowWidth]}
+  ) + (HighWidth + 2)'($signed(
+      offset_q[OffsetSumWidth-1:LowWidth]
+  )) + $signed(
+      (HighWidth + 2)'(total_carry_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_low_q   <= '0;
+      total_carry_q <= 1'b0;
+    end else if (stage_q[2]) begin
+      total_low_q   <= total_low_sum[LowWidth-1:0];
+      total_carry_q <= total_low_sum[LowWidth];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_high_q <= '0;
+    end else if (stage_q[3]) begin
+      total_high_q <= total_high_sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_q <= '0;
+    end else if (stage_q[4]) begin
+      if (total_high_q[HighWidth+1]) inc_q <= '0;
+      else if (total_high_q[HighWidth]) inc_q <= '1;
+      else inc_q <= {total_high_q[HighWidth-1:0], total_low_q};
+    end
+  end
+
+  // PHASE ACCUMULATOR, SPLIT CARRY
+  assign acc_low_sum = {1'b0, acc_q[LowWidth-1:0]} + {1'b0, inc_q[LowWidth-1:0]};
+  assign acc_high_sum = {1'b0, acc_q[CodeNcoWidth-1:LowWidth]} + {1'b0, inc_q[CodeNcoWidth-1:LowWidth]}
+                      + (HighWidth+1)'(acc_carry_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_low_q   <= '0;
+      acc_carry_q <= 1'b0;
+    end else if (stage_q[5]) begin
+      acc_low_q   <= acc_low_sum[LowWidth-1:0];
+      acc_carry_q <= acc_low_sum[LowWidth];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q            <= '0;
+      nco_chips_step_q <= 1'b0;
+    end else if (mode_nco_restart) begin
+      acc_q            <= '0;
+      nco_chips_step_q <= 1'b0;
+    end else if (stage_q[6]) begin
+      acc_q            <= {acc_high_sum[HighWidth-1:0], acc_low_q};
+      nco_chips_step_q <= acc_high_sum[HighWidth];
+    end
+  end
+
+  // HALF-CHIP LENGTH
+  logic [    DivStepWidth-1:0] div_count_q;
+  logic [    DivisorWidth-1:0] div_rem_q;
+  logic [HalfChipLenWidth-2:0] div_quot_q;
+  logic [    DivisorWidth-1:0] divisor;
+  logic [      DivisorWidth:0] div_shifted;
+  logic                        div_take;
+  logic                        div_last;
+
+  assign divisor     = hostif_nco_chip_rate[CodeNcoWidth-1-:DivisorWidth];
+  assign div_shifted = {div_rem_q, 1'b0};
+  assign div_take    = div_shifted >= {1'b0, divisor};
+  assign div_last    = div_count_q == DivStepWidth'(HalfChipLenWidth);
+
+  // One setup cycle and 16 quotient bits, repeated while the mode allows it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_count_q     <= '0;
+      div_rem_q       <= '0;
+      div_quot_q      <= '0;
+      half_chip_len_q <= '0;
+    end else if (mode_nco_divide) begin
+      if (div_count_q == '0) begin
+        div_rem_q   <= DivisorWidth'(1) << (30 - HalfChipLenWidth);
+        div_quot_q  <= '0;
+        div_count_q <= div_count_q + 1'b1;
+      end else begin
+        div_rem_q   <= DivisorWidth'(div_take ? div_shifted - {1'b0, divisor} : div_shifted);
+        div_quot_q  <= {div_quot_q[HalfChipLenWidth-3:0], div_take};
+        div_count_q <= div_last ? '0 : div_count_q + 1'b1;
+        if (div_last) begin
+          if (divisor <= DivisorWidth'(1 << (30 - HalfChipLenWidth))) half_chip_len_q <= '1;
+          else half_chip_len_q <= {div_quot_q, div_take};
+        end
+      end
+    end else begin
+      div_count_q <= '0;
+    end
+  end
+
+  // EDGE DISTANCES
+  assign half_chip_len_wide = DistanceWidth'(half_chip_len_q);
+  assign distance_en = stage_q[8] | mode_nco_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_q <= '0;
+    end else if (stage_q[7] | mode_nco_restart) begin
+      product_q <= DistanceWidth'(acc_q[CodeNcoWidth-1-:PhaseFracBits]) * half_chip_len_wide;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_shape_distance_q <= '0;
+    end else if (distance_en) begin
+      nco_shape_distance_q.start_even <= product_q;
+      nco_shape_distance_q.end_even   <= (half_chip_len_wide << (PhaseFracBits + 1)) - product_q;
+      nco_shape_distance_q.start_odd  <= (half_chip_len_wide << PhaseFracBits) + product_q;
+      nco_shape_distance_q.end_odd    <= (half_chip_len_wide << PhaseFracBits) - product_q;
+    end
+  end
+
+endmodule

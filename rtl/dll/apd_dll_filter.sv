@@ -1,0 +1,236 @@
+// Second-order code loop filter with carrier aiding and settle detection.
+module apd_dll_filter
+  import apd_pkg::*;
+  import apd_dll_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              mode_filter_off,
+    input  logic                              mode_filter_track,
+    input  logic                              timer_filter_close,
+    input  logic                              timer_filter_commit,
+    input  dll_cfg_t                          hostif_filter_cfg,
+    input  logic signed [   DopplerWidth-1:0] carrier_filter_doppler,
+    input  logic signed [      DiscWidth-1:0] disc_filter_value_q,
+    input  logic                              disc_filter_done_q,
+    output logic signed [CodeOffsetWidth-1:0] filter_codegen_loop_q,
+    output logic signed [CodeOffsetWidth-1:0] filter_codegen_aid_q,
+    output logic                              filter_supervisor_settled_q,
+    output dll_status_t                       filter_hostif_status_q
+);
+
+  localparam int unsigned HalfWidth = SumWidth / 2;
+  localparam int unsigned MulStepWidth = 5;
+  localparam int unsigned SeqWidth = 4;
+  localparam logic signed [SumWidth-1:0] IntegMax = SumWidth'({1'b0, {(IntegWidth - 1) {1'b1}}});
+  localparam logic signed [SumWidth-1:0] IntegMin = -SumWidth'({1'b1, {(IntegWidth - 1) {1'b0}}});
+  localparam logic signed [ProductWidth-1:0] OutMax = ProductWidth'({
+    1'b0, {(CodeOffsetWidth - 1) {1'b1}}
+  });
+  localparam logic signed [ProductWidth-1:0] OutMin = -ProductWidth'({
+    1'b1, {(CodeOffsetWidth - 1) {1'b0}}
+  });
+
+  // UPDATE STATE
+  logic                              track_q;
+  logic signed [   DopplerWidth-1:0] doppler_q;
+  logic signed [     IntegWidth-1:0] integ_q;
+  logic                              engaged_q;
+  logic signed [   DopplerWidth-1:0] reference_q;
+  logic signed [    SmoothWidth-1:0] smooth_q;
+  logic        [                7:0] settle_count_q;
+
+  // WORKING REGISTERS
+  logic        [       SeqWidth-1:0] seq_q;
+  logic signed [       SumWidth-1:0] sum_q;
+  logic signed [       SumWidth-1:0] addend_q;
+  logic                              carry_q;
+  logic signed [     IntegWidth-1:0] integ_next_q;
+  logic signed [CodeOffsetWidth-1:0] loop_next_q;
+  logic signed [    SmoothWidth-1:0] smooth_next_q;
+  logic        [   MulStepWidth-1:0] mul_step_q;
+  logic signed [       DeltaWidth:0] mul_high_q;
+  logic        [  AidRatioWidth-1:0] mul_low_q;
+  logic signed [     DeltaWidth-1:0] delta_q;
+
+  logic                              fold;
+  logic        [ GainShiftWidth-1:0] kp_shift;
+  logic        [ GainShiftWidth-1:0] ki_shift;
+  logic signed [       SumWidth-1:0] disc_wide;
+  logic        [        HalfWidth:0] low_sum;
+  logic        [      HalfWidth-1:0] high_sum;
+  logic signed [       SumWidth-1:0] integ_sat;
+  logic signed [       SumWidth-1:0] loop_wide;
+  logic signed [       DeltaWidth:0] mul_sum;
+  logic signed [   ProductWidth-1:0] product;
+  logic signed [   ProductWidth-1:0] aid_wide;
+  logic signed [CodeOffsetWidth-1:0] aid_next;
+  logic signed [    SmoothWidth-1:0] smooth_next;
+  logic signed [    SmoothWidth-1:0] smooth_mean;
+  logic        [    SmoothWidth-1:0] smooth_magnitude;
+  logic                              quiet;
+  logic                              unused_cfg;
+
+  assign unused_cfg = ^hostif_filter_cfg.corr_shift;
+
+  // CLOSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q   <= 1'b0;
+      doppler_q <= '0;
+    end else if (timer_filter_close) begin
+      track_q   <= mode_filter_track;
+      doppler_q <= carrier_filter_doppler;
+    end
+  end
+
+  // AIDING PRODUCT
+  // A right-shifting shift-add multiplier keeps the adder at 34 bits.
+  assign mul_sum = mul_low_q[0] ? mul_high_q + (DeltaWidth + 1)'(delta_q) : mul_high_q;
+  assign product = {mul_high_q[DeltaWidth-1:0], mul_low_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_q    <= '0;
+      mul_step_q <= '0;
+      mul_high_q <= '0;
+      mul_low_q  <= '0;
+    end else if (mode_filter_off) begin
+      mul_step_q <= '0;
+    end else if (timer_filter_close) begin
+      delta_q    <= DeltaWidth'(carrier_filter_doppler) - DeltaWidth'(reference_q);
+      mul_high_q <= '0;
+      mul_low_q  <= hostif_filter_cfg.aid_ratio;
+      mul_step_q <= MulStepWidth'(AidRatioWidth);
+    end else if (mul_step_q != '0) begin
+      mul_high_q <= mul_sum >>> 1;
+      mul_low_q  <= {mul_sum[0], mul_low_q[AidRatioWidth-1:1]};
+      mul_step_q <= mul_step_q - 1'b1;
+    end
+  end
+
+  assign aid_wide = product >>> AidShift;
+  assign aid_next = (aid_wide > OutMax) ? CodeOffsetWidth'(OutMax)
+                  : (aid_wide < OutMin) ? CodeOffsetWidth'(OutMin) : CodeOffsetWidth'(aid_wide);
+
+  // LOOP FILTER SEQUENCE
+  assign fold = engaged_q & ~track_q;
+  assign kp_shift = track_q ? hostif_filter_cfg.track_kp_shift : hostif_filter_cfg.pull_kp_shift;
+  assign ki_shift = track_q ? hostif_filter_cfg.track_ki_shift : hostif_filter_cfg.pull_ki_shift;
+  assign disc_wide = SumWidth'(disc_filter_value_q);
+  assign low_sum = {1'b0, sum_q[HalfWidth-1:0]} + {1'b0, addend_q[HalfWidth-1:0]};
+  assign high_sum  = sum_q[SumWidth-1:HalfWidth] + addend_q[SumWidth-1:HalfWidth] + HalfWidth'(carry_q);
+  assign integ_sat = (sum_q > IntegMax) ? IntegMax : (sum_q < IntegMin) ? IntegMin : sum_q;
+  assign loop_wide = sum_q >>> IntegFracBits;
+
+  // Steps: load, add the fold, add the integral term, saturate, add the
+  // proportional term, saturate. Each add takes a low and a high cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q        <= '0;
+      sum_q        <= '0;
+      addend_q     <= '0;
+      carry_q      <= 1'b0;
+      integ_next_q <= '0;
+      loop_next_q  <= '0;
+    end else if (mode_filter_off) begin
+      seq_q <= '0;
+    end else if (disc_filter_done_q) begin
+      seq_q    <= SeqWidth'(1);
+      sum_q    <= SumWidth'(integ_q);
+      addend_q <= fold ? SumWidth'(filter_codegen_aid_q) <<< IntegFracBits : '0;
+    end else if (seq_q != '0) begin
+      seq_q <= (seq_q == SeqWidth'(8)) ? '0 : seq_q + 1'b1;
+      unique case (seq_q)
+        SeqWidth'(1), SeqWidth'(3), SeqWidth'(6): begin
+          sum_q[HalfWidth-1:0] <= low_sum[HalfWidth-1:0];
+          carry_q              <= low_sum[HalfWidth];
+        end
+        SeqWidth'(2): begin
+          sum_q[SumWidth-1:HalfWidth] <= high_sum;
+          addend_q                    <= disc_wide <<< ki_shift;
+        end
+        SeqWidth'(4): begin
+          sum_q[SumWidth-1:HalfWidth] <= high_sum;
+        end
+        SeqWidth'(5): begin
+          integ_next_q <= IntegWidth'(integ_sat);
+          sum_q        <= integ_sat;
+          addend_q     <= disc_wide <<< kp_shift;
+        end
+        SeqWidth'(7): begin
+          sum_q[SumWidth-1:HalfWidth] <= high_sum;
+        end
+        default: begin
+          if (loop_wide > SumWidth'(OutMax)) loop_next_q <= CodeOffsetWidth'(OutMax);
+          else if (loop_wide < SumWidth'(OutMin)) loop_next_q <= CodeOffsetWidth'(OutMin);
+          else loop_next_q <= CodeOffsetWidth'(loop_wide);
+        end
+      endcase
+    end
+  end
+
+  // SETTLE DETECTOR
+  assign smooth_next = smooth_q + SmoothWidth'(disc_filter_value_q) - (smooth_q >>> SmoothShift);
+  assign smooth_mean = smooth_next_q >>> SmoothShift;
+  assign smooth_magnitude = smooth_mean[SmoothWidth-1] ? -smooth_mean : smooth_mean;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smooth_next_q <= '0;
+    end else if (disc_filter_done_q) begin
+      smooth_next_q <= smooth_next;
+    end
+  end
+
+  assign quiet = smooth_magnitude < SmoothWidth'(hostif_filter_cfg.settle_thresh);
+
+  // COMMIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_q                <= '0;
+      engaged_q              <= 1'b0;
+      reference_q            <= '0;
+      smooth_q               <= '0;
+      settle_count_q         <= '0;
+      filter_codegen_loop_q  <= '0;
+      filter_codegen_aid_q   <= '0;
+      filter_hostif_status_q <= '0;
+    end else if (mode_filter_off) begin
+      integ_q                <= '0;
+      engaged_q              <= 1'b0;
+      reference_q            <= '0;
+      smooth_q               <= '0;
+      settle_count_q         <= '0;
+      filter_codegen_loop_q  <= '0;
+      filter_codegen_aid_q   <= '0;
+      filter_hostif_status_q <= '0;
+    end else if (timer_filter_commit) begin
+      integ_q <= integ_next_q;
+      filter_codegen_loop_q <= loop_next_q;
+      smooth_q <= smooth_next_q;
+      settle_count_q <= quiet ? ((settle_count_q == 8'hFF) ? 8'hFF : settle_count_q + 1'b1) : '0;
+      filter_hostif_status_q.discriminator <= disc_filter_value_q;
+      filter_hostif_status_q.integrator <= integ_next_q[IntegWidth-1-:CodeOffsetWidth];
+      if (track_q && !engaged_q) begin
+        engaged_q            <= 1'b1;
+        reference_q          <= doppler_q;
+        filter_codegen_aid_q <= '0;
+      end else if (track_q) begin
+        filter_codegen_aid_q <= aid_next;
+      end else begin
+        engaged_q            <= 1'b0;
+        filter_codegen_aid_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_supervisor_settled_q <= 1'b0;
+    end else begin
+      filter_supervisor_settled_q <= ~mode_filter_off & (settle_count_q >= hostif_filter_cfg.settle_len);
+    end
+  end
+
+endmodule
