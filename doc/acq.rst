@@ -1,0 +1,633 @@
+Acquisition engine
+==================
+
+The acquisition engine ``apd_acq`` tests 4096 code-phase hypotheses per dwell
+with 256 time-shared correlators. It stores each coherent segment of M
+baseband samples and replays it 16 times while the next segment arrives. In
+pass s correlator j tests hypothesis k = 16j + s, and at the end of each pass
+the 256 coherent sums are squared and added into a noncoherent accumulator of
+4096 cells held in sixteen register-file macros. The last segment of a dwell
+finds the largest cell, counts the threshold crossings and sums all cells, so
+no search over the RAM is needed. From code pull-in on, the engine measures the
+energy of the tracking prompt instead and reports PN lock.
+
+Hypothesis k means that the received code is delayed by k half-chips against
+the prompt replica. A detection at k is acted on by delaying the replica by k
+half-chips.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, asynchronous active-low reset
+   * - ``codegen_acq_replica``
+     - in
+     - ``replica_t``
+     - baseband sample with its prompt chip, ``step`` and ``slewing`` flags
+   * - ``carrier_acq_prompt``
+     - in
+     - ``prompt_t``
+     - despread prompt, used for hold-in
+   * - ``hostif_acq_cfg``
+     - in
+     - ``acq_cfg_t``
+     - configuration (see below)
+   * - ``supervisor_acq_ctrl``
+     - in
+     - ``sup_ctrl_t``
+     - receive state and entry strobe
+   * - ``codegen_acq_slew_busy``
+     - in
+     - logic
+     - code generator is busy with a slew
+   * - ``acq_codegen_slew``
+     - out
+     - ``slew_t``
+     - slew request, always a delay (``advance`` = 0)
+   * - ``acq_codegen_bin``
+     - out
+     - signed 36 bits
+     - code-rate bin offset, 2^-48 half-chip per sample
+   * - ``acq_supervisor_detect``
+     - out
+     - pulse
+     - a search dwell crossed the threshold
+   * - ``acq_supervisor_verified``
+     - out
+     - pulse
+     - verify passed and the slew is done
+   * - ``acq_supervisor_verify_fail``
+     - out
+     - pulse
+     - verify failed
+   * - ``acq_supervisor_search_wrap``
+     - out
+     - pulse
+     - every bin and code block was searched without a detection
+   * - ``acq_supervisor_pn_lock``
+     - out
+     - level
+     - hold-in lock
+   * - ``acq_hostif_status``
+     - out
+     - ``acq_status_t``
+     - status (see below)
+
+Configuration
+-------------
+
+M, N, both shifts and ``thresh_mult`` are taken at a dwell start, and the
+other fields when the step that uses them comes (the floor update, a bin
+change, a verify decision, a hold-in dwell start). The supervisor and the host
+interface keep the structural fields (M, dwell length, verify A and B, code
+blocks) constant outside IDLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``seg_len``
+     - 7
+     - M, samples per coherent segment, 32 to 64 (other values are clamped)
+   * - ``dwell_len``
+     - 16
+     - N, segments per dwell (0 is taken as 1)
+   * - ``energy_shift``
+     - 5
+     - right shift of each segment energy
+   * - ``input_shift``
+     - 4
+     - right shift of the baseband sample before requantization
+   * - ``thresh_mult``
+     - 16
+     - detection threshold over the noise floor, unsigned Q8.8
+   * - ``floor_shift``
+     - 4
+     - noise-floor recursion gain 2^-floor_shift
+   * - ``verify_a``, ``verify_b``
+     - 4, 4
+     - verify passes on A crossings out of B dwells
+   * - ``holdin_misses``
+     - 8
+     - consecutive missed hold-in dwells that drop PN lock (0 is taken as 1)
+   * - ``bin_step``
+     - 36
+     - signed code-rate bin spacing, 2^-48 half-chip per sample
+   * - ``bin_count``
+     - 6
+     - code-rate bins per search (0 is taken as 1)
+   * - ``code_blocks``
+     - 8
+     - 4096-half-chip blocks per code period (0 is taken as 1)
+   * - ``holdin_shift``
+     - 4
+     - right shift of the prompt before requantization
+   * - ``holdin_mult``
+     - 16
+     - hold-in threshold over the noise floor, unsigned Q8.8
+
+Sample path
+-----------
+
+Requantization
+~~~~~~~~~~~~~~
+
+Every replica word with ``valid`` set and ``slewing`` clear is a stored
+sample. Its I and Q parts (12-bit signed) are requantized to 4-bit signed
+values with a symmetric range, with round half up::
+
+    r    = (input_shift > 0) ? 2^(input_shift-1) : 0
+    q(x) = clamp((x + r) >>> input_shift, -7, +7)
+
+``>>>`` is an arithmetic shift (floor division by a power of two). The code
+-8 is never produced. We set ``input_shift`` so that the noise rms of the
+shifted baseband lies between 2 and 4 LSB. The loss against an unquantized
+correlator is then between 0.06 dB and 0.11 dB, from the correlation of a
+Gaussian input with its 15-level quantized copy.
+
+Segments
+~~~~~~~~
+
+Stored samples are numbered from reset, and segment q is the stored samples
+qM to qM + M - 1. M is taken from ``seg_len`` at the first sample of each
+segment. Samples flagged ``slewing`` are not stored and do not count, so a
+slew only delays the segment it falls in. That segment is never part of a
+dwell, because a dwell starts only at a segment that begins after the slew is
+complete.
+
+Each stored sample keeps its requantized I and Q, its ``prompt`` bit and its
+``step`` flag in a ping-pong segment buffer of two 64 x 10 one-port RAMs.
+Segment q is written into bank q mod 2 while segment q - 1 is replayed from the
+other bank, so the write bank never equals the read bank.
+
+Code line
+~~~~~~~~~
+
+Let c_0, c_1, c_2, ... be the ``prompt`` bits of the stored samples whose
+``step`` flag is set, in order from reset, and let h(n) be the number of such
+samples up to and including stored sample n. The code bit of hypothesis k for
+stored sample n is::
+
+    b(n, k) = c[h(n) - 1 - k]   if h(n) - 1 - k >= 0
+    b(n, k) = 0                 otherwise
+
+A code bit of 0 stands for +1 and 1 for -1. Hypothesis 0 is therefore the
+prompt chip of the sample itself, and hypothesis k is the prompt half-chip
+that was current k steps earlier. This assumes that ``prompt`` carries the
+value after the step of the same sample, and that the code generator does not
+step the half-chip register while it delays the replica.
+
+In hardware the line is a 4096-bit shift register whose tap t holds c[h - 1 -
+t]. A snapshot of the line is taken at each segment start. Each pass reloads a
+working line from the snapshot and shifts in the ``prompt`` bit of every sample
+whose ``step`` flag is set. Correlator j reads working tap 16j + s through a
+16-way multiplexer. After the last pass the working line becomes the next
+snapshot. The line is kept up to date for every segment, used or not.
+
+Correlation
+-----------
+
+Coherent sums
+~~~~~~~~~~~~~
+
+For segment q and hypothesis k the coherent sum is::
+
+    C_I(q, k) = sum over n in segment q of  (1 - 2 b(n, k)) * q(I_n)
+    C_Q(q, k) = sum over n in segment q of  (1 - 2 b(n, k)) * q(Q_n)
+
+Each part is held in 10 bits signed and saturates at +-511. The largest sum
+is 64 x 7 = 448, so the saturation is never reached and the sums are exact.
+
+Segment energy
+~~~~~~~~~~~~~~
+
+::
+
+    P(q, k) = C_I^2 + C_Q^2                         (at most 401,408, 19 bits)
+    E(q, k) = (P + re) >> energy_shift,  re = (energy_shift > 0) ? 2^(energy_shift-1) : 0
+
+Noncoherent accumulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dwell is N = ``dwell_len`` consecutive segments. Its first segment writes
+the cells and every later segment adds into them::
+
+    A(k) = E(q0, k)                                   first segment q0
+    A(k) = min(A(k) + E(q, k), 2^32 - 1)              later segments
+
+Cells are 32-bit unsigned and saturate. A segment that is not part of a dwell
+produces no read and no write. Whether a segment loads, adds, or is skipped,
+and whether it is the last of its dwell, is fixed at its first stored sample.
+
+Cell mapping
+~~~~~~~~~~~~
+
+The cells sit in sixteen ``apd_rf_1r1w`` instances of 128 words by 64 bits,
+at ``u_energy.g_lane[g].u_lane.u_cells`` inside ``apd_acq``. Hypothesis k is
+held at::
+
+    instance g = k >> 8
+    row        = 8 * (k & 15) + ((k >> 5) & 7)
+    lane       = (k >> 4) & 1        (lane 0 is bits 31:0, lane 1 is bits 63:32)
+
+Every row holds the two hypotheses of one pass that belong to neighbouring
+correlators, so each pass writes whole rows and no write mask is used.
+
+Write timing
+~~~~~~~~~~~~
+
+Let t be the cycle in which the last sample of a used segment is present at
+``codegen_acq_replica`` (``valid`` set). For pass s (0 to 15) and pair p (0 to
+7), every instance g sees, at its own ports:
+
+- a read of row 8s + p at cycle t + (s + 1)M + 9 + 2p (``rd_en`` set), in
+  segments that add, and no read in a first segment,
+- a write of row 8s + p at cycle t + (s + 1)M + 12 + 2p (``wr_en`` set), with
+  lane 0 holding hypothesis 256g + 16(2p) + s and lane 1 hypothesis
+  256g + 16(2p + 1) + s.
+
+A used segment therefore writes every row of every instance exactly once, in
+pass order, and the last write of a segment comes 16M + 26 cycles after its
+last sample. The replay of consecutive used segments is seamless, so the
+writes of the next segment start M cycles after the first of these.
+
+Dwell evaluation
+----------------
+
+Threshold and noise floor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The noise floor F is 32-bit unsigned and is 0 after reset. At the start of each
+search or verify dwell the threshold is formed from the floor left by the
+previous dwell::
+
+    T = min((thresh_mult * F) >> 8, 2^32 - 1)
+
+During the last segment every written cell value A is compared with T. The
+engine keeps, over all 4096 cells:
+
+- the largest A and its hypothesis (the maximum),
+- the number of cells with A > T (the crossing count),
+- S, the sum of all cells (44 bits, exact).
+
+In verify dwells the maximum is taken only over hypotheses with
+|k - centre| <= 2, where the centre is the hypothesis that the dwell verifies.
+The crossing count and the sum always cover all cells. When several cells share
+the largest value, the maximum goes to the one with the smallest instance g,
+then the smallest pass s, then the smallest correlator (k >> 4) & 15.
+
+At the end of the dwell::
+
+    mean = S >> 12
+    F    = mean                                     training dwell
+    F    = F + ((mean - F) >>> floor_shift)         otherwise
+
+The difference is 33-bit signed and the shift is arithmetic, so F never leaves
+the range from mean to its old value and needs no saturation. A dwell detects
+when it is not a training dwell and its maximum is greater than T.
+
+Training dwells
+~~~~~~~~~~~~~~~
+
+The next search or verify dwell is a training dwell after a reset, after any
+cycle in IDLE, and when ``seg_len``, ``dwell_len``, ``energy_shift`` or
+``input_shift`` differs from the value used by the previous dwell. We include
+``input_shift`` because it scales every cell as well. A training dwell never
+detects and leaves the search position unchanged, so the same bin and block
+are searched again. The request for training stays pending until a training
+dwell completes.
+
+Control
+-------
+
+Dwell timing
+~~~~~~~~~~~~
+
+A dwell starts with the first segment that begins after the decision of the
+previous dwell, the end of a slew, or the entry into the state. The code
+generator restarts its code in IDLE, so after a reset or any cycle in IDLE no
+dwell starts until 4096 samples with ``step`` set have been stored. The line
+then holds no chip from before the restart. At 3.08 Mchip/s this takes 0.66 ms. The decision
+comes about 16M + 60 cycles after the last sample of a dwell, so two segments
+pass unused between dwells (0.01 % of a dwell at N = 15,000). If the
+supervisor leaves the state during a dwell, the dwell is abandoned. Its
+segment in collection and the rest of the segment in replay are dropped,
+drains already started still write, and no decision is made.
+
+Search
+~~~~~~
+
+Search starts on the entry into PN_SEARCH. Unless it follows a failed verify,
+it begins at bin 0 and block 0. At each bin the engine dwells on
+``code_blocks`` blocks, and after every search dwell without a detection it
+delays the replica by 4096 half-chips when ``code_blocks`` exceeds 1. After the
+last block the bin advances. The bin offset of bin n is::
+
+    offset(n) = 0, +step, -step, +2 step, -2 step, ...   (n = 0, 1, 2, 3, 4, ...)
+
+with ``step`` = ``bin_step``. After the last block of the last bin the engine
+pulses ``acq_supervisor_search_wrap`` and starts again at bin 0. A detection
+pulses ``acq_supervisor_detect``, stores the peak hypothesis as the verify
+centre, and holds the engine until the supervisor changes state. The bin is
+changed only between search dwells and is held in every other state.
+
+Verify
+~~~~~~
+
+Verify starts on the entry into PN_VERIFY with the centre from the last
+search detection, or 0 when ``fast_reacq`` is set. It runs
+back-to-back dwells without moving the code. After each dwell that crosses
+(window maximum above T), the centre moves to that dwell's window peak, since
+residual code Doppler can move the peak by up to a quarter of a half-chip per
+dwell. Verify passes when A dwells have crossed and fails as soon as the
+remaining dwells cannot reach A. On a pass the engine delays the replica by the
+latest centre (no request if it is 0), waits for the slew to end, and pulses
+``acq_supervisor_verified``. On a failure it pulses
+``acq_supervisor_verify_fail`` and the next search continues at the position
+after the one that detected. A window truncated at k = 0 or k = 4095 can lose
+a peak that drifts across the edge, which then fails verify.
+
+Slew handshake
+~~~~~~~~~~~~~~
+
+A request holds ``acq_codegen_slew.valid`` with constant ``count`` until a
+cycle with ``codegen_acq_slew_busy`` low, in which it is accepted. The engine
+then waits for a cycle at least two cycles later with busy low and treats the
+slew as complete. Busy must therefore rise within one cycle of the acceptance
+and stay high while slewing samples are produced.
+
+Hold-in
+~~~~~~~
+
+Hold-in runs in every state from CODE_PULLIN to DATA_VALID. On the entry into
+CODE_PULLIN, or into a later state from outside this range,
+``acq_supervisor_pn_lock`` is set and the miss count is cleared. Pieces start
+with the first prompt after that entry and follow each other without a gap, as
+do the hold-in dwells.
+Each prompt with ``valid`` set is requantized like a sample, with
+``holdin_shift`` in place of ``input_shift``. The prompt is cut into coherent
+pieces of L samples and the piece energies are summed::
+
+    L = M            when M <= 48
+    L = M >> 1       when M > 48
+    pieces per hold-in dwell = N (M <= 48) or 2N (M > 48)
+
+    H = sum over pieces of  (C_I^2 + C_Q^2 + re) >> energy_shift   (32 bits, saturating)
+    T_h = min((holdin_mult * F) >> 8, 2^32 - 1)
+
+Pieces of at most 48 samples keep the residual carrier of the sweep (up to 120
+kHz) from nulling the prompt at low symbol rates, where a half-symbol is much
+longer than a segment. The same number of samples per dwell as in search keeps
+the noise mean of H equal to the noise floor F, which is frozen during
+hold-in. A dwell with H > T_h clears the miss count and sets PN lock. A dwell
+with H <= T_h counts a miss, and ``holdin_misses`` consecutive misses clear PN
+lock. PN lock is clear in every other state.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``peak_index``
+     - 12
+     - maximum hypothesis of the last search or verify dwell
+   * - ``peak_energy``
+     - 32
+     - its cell value
+   * - ``noise_floor``
+     - 32
+     - F
+   * - ``threshold``
+     - 32
+     - T in use
+   * - ``cross_count``
+     - 13
+     - cells above T in the last dwell
+   * - ``dwell_count``
+     - 16
+     - completed search and verify dwells, saturating
+   * - ``detect_count``
+     - 16
+     - search detections, saturating
+   * - ``bin``
+     - 6
+     - current bin index n
+
+Fixed-point formats
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Overflow
+   * - requantized sample and prompt
+     - 4-bit signed, -7 to +7
+     - clamps
+   * - coherent sum I, Q (also hold-in pieces)
+     - 10-bit signed integer
+     - saturates at +-511, never reached
+   * - segment energy E
+     - 19-bit unsigned
+     - cannot overflow
+   * - cell A, hold-in energy H
+     - 32-bit unsigned
+     - saturates at 2^32 - 1
+   * - cell sum S
+     - 44-bit unsigned
+     - cannot overflow
+   * - noise floor F, thresholds T and T_h
+     - 32-bit unsigned, same units as A
+     - F cannot overflow, T saturates
+
+Quantization noise budget
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The 4-bit requantization costs 0.06 to 0.11 dB for a noise rms of 2 to 4 LSB.
+  The signal is far below the noise at every C/N0 of interest, so this is the
+  whole loss.
+- Coherent sums and cells are exact integer sums up to saturation.
+- The energy shift adds a rounding error of variance 2^(2 energy_shift) / 12
+  per segment. With ``energy_shift`` = 0 there is none, and any shift with
+  2^energy_shift below a tenth of the noise mean per segment costs less than
+  0.01 dB.
+- The mean truncation and the floor recursion leave F low by at most
+  2^floor_shift LSB. At the design point this is below 10^-3 of F.
+- Q8.8 sets T in steps of F/256. At large N the threshold excess over the mean
+  is small, so one step is a large change in false-alarm rate (about 0.5 sigma
+  of the cell at N = 15,000).
+
+Settings at the design point
+----------------------------
+
+The first top-level test runs 216 ksym/s Bi-phase-L data at 3.08 Mchip/s with
+a 1023-chip Gold code at 60 dB-Hz. The segment SNR there is 3.6 dB before
+losses and about -1 dB after the average losses of the architecture (0.3 dB
+Doppler, 1.1 dB straddle, 0.2 dB band-limiting, 3 dB data transitions). In
+the first top-level run the peak cell stood about 1.6 times above the floor,
+which is a segment SNR near -2 dB, so we size the dwell for that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Reason
+   * - ``seg_len``
+     - 48
+     - A half-symbol is 20.833 MS/s / 432 kHz = 48.225 samples. M = 48 is
+       the largest length below it and differs from it by 0.225 sample, above
+       the 0.05 sample the specification requires, so the transition offset
+       cycles through the segment every 214 half-symbols.
+   * - ``dwell_len``
+     - 256
+     - Gives a detection probability of 0.997 at a segment SNR of -2.2 dB
+       with the threshold below (0.75 at 128 segments).
+   * - ``energy_shift``
+     - 0
+     - The noise mean per segment is about 940 (rms 3.1 LSB), so a cell
+       reaches 2^32 only after 4.5 million segments. No rounding.
+   * - ``input_shift``
+     - 7
+     - With ``agc_ref`` = 640 the front end holds the noise near 401 LSB rms
+       per rail, which is 3.1 LSB after the shift.
+   * - ``thresh_mult``
+     - 345 (1.348)
+     - 1e-3 false alarms per dwell over 4096 cells at N = 256 (Gamma tail).
+   * - ``floor_shift``
+     - 3
+     - Gain 1/8, bias below 8 LSB.
+   * - ``verify_a``, ``verify_b``
+     - 2, 3
+     - Two crossings out of three dwells.
+   * - ``holdin_misses``
+     - 4
+     - About 2.4 ms of lost signal before PN lock drops.
+   * - ``bin_step``, ``bin_count``
+     - 0, 1
+     - The code Doppler is at most 92 chip/s at S-band, which slips 0.05
+       chip over a 0.6 ms dwell.
+   * - ``code_blocks``
+     - 1
+     - 2046 half-chips fit in one block.
+   * - ``holdin_shift``
+     - 10
+     - The despread prompt is the sample times the shaped chip (near 64) over
+       8, so its noise is about 8 times the sample noise. Three more bits of
+       shift give the same requantized level, which keeps H on the scale of
+       the noise floor.
+   * - ``holdin_mult``
+     - 320 (1.25)
+     - 3e-5 false holds per dwell with noise only at N = 256, and fewer
+       than 4 % missed dwells down to a segment SNR of -4 dB.
+
+At the acquisition design point of 48.3 dB-Hz the segment SNR is about -8 dB
+before losses. The specification takes N = 15,000 segments (36 ms) for a high
+detection probability, and 21 code-rate bins at 5 Mchip/s and an S-band carrier
+for the +-143 chip/s of code Doppler. A bin then spans about 14 chip/s
+(``bin_step`` = 3.76e8 at 5 Mchip/s and at 3.08 Mchip/s alike, since the units
+are half-chips per sample), and 13 bins cover the +-92 chip/s at 3.08 Mchip/s.
+
+Memories
+--------
+
+The RAM wrappers are in ``rtl/common``. Both have a registered read: data of
+a read issued in cycle t is valid in cycle t + 1 and holds until the next read.
+A read and a write of the same word in the same cycle return the old data.
+Arrays of up to 4096 bits are built from flops inside the wrapper. Larger ones
+map to ASAP7 macros, whose Liberty files time ``rdata_out`` and ``rd_out``
+from the rising clock edge (0.218 ns), so the macro read is registered as
+well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Ports
+     - Macro
+   * - ``apd_ram_1p``
+     - ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
+     - ``fakeram7_256x32`` tiled in width, depth up to 256 (one port, no mask)
+   * - ``apd_rf_1r1w``
+     - ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``,
+       ``wr_data``
+     - ``fakeregfile_128x64`` tiled in width, depth up to 128, mask tied high
+
+The engine uses two 64 x 10 ``apd_ram_1p`` (flops) for the segment buffer and
+sixteen 128 x 64 ``apd_rf_1r1w`` (one ``fakeregfile_128x64`` each) for the
+cells. Simulation models of the macros are in ``rtl/macro_models``.
+
+Checks
+------
+
+The bound checker ``apd_acq_checker`` asserts:
+
+- the segment buffer is never written in the bank that the replay reads,
+- a complete segment starts its replay in the cycle the replayer is free, and
+  a pass or segment never leaves a gap in the replay,
+- every lane finishes its drain before the next pass ends,
+- the coherent sums stay within 7M and a cell never decreases when added to,
+- a slew request holds its payload until accepted and is never raised while a
+  slew is in progress,
+- no detection is reported from a training dwell.
+
+Verification status
+-------------------
+
+The smoke testbench ``dv/tb/acq_smoke`` drives the engine with a stand-in code
+generator (3.08 Mchip/s, random 1023-chip or 3000-chip code) and a known code
+delay. It checks every register-file read and write against a model written
+from this note, cell for cell and at the stated cycles, and checks the peak,
+threshold, floor and crossing count of every dwell. All tests run with the
+bound checker and from random initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``search_verify_m48``, ``_m32``, ``_m64``
+     - a delay of 1500, 37 or 4000 half-chips is found, verified 2 of 3,
+       slewed out exactly, held, and PN lock drops two hold-in dwells after
+       the signal is removed
+   * - ``noise_search_bins_blocks``
+     - noise only with 3 bins and 2 code blocks: no detection, the bin order,
+       one 4096-half-chip slew per dwell, and one search wrap
+   * - ``verify_fail_resumes_search``
+     - the signal is removed after a detection: verify fails after two dwells
+       without a slew, and search resumes at the next position
+   * - ``abort_in_dwell``
+     - IDLE in mid-dwell: no decision, then a training dwell and a detection
+   * - ``reset_in_dwell``
+     - reset in mid-dwell with a sample in the first cycle after it: outputs
+       cleared, then a search from scratch
+   * - ``training_on_dwell_change``
+     - a new dwell length makes the next dwell a training dwell
+
+The top-level test ``top_chain_60dbhz`` with the register reset values (N =
+128, ``thresh_mult`` = 387) reached DATA_VALID after 18.2 ms and passed. Two
+verify attempts failed before the third passed, which fits the detection
+probability of 0.75 at that dwell length and is why the table above asks for
+256 segments.
+
+Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
+elaborates it with no latch, loop or undriven net. The engine alone simulates
+at about 270,000 cycles per second when no dwell runs and 90,000 at full load.
+Not yet run: detection and false-alarm statistics, the training triggers by M
+and the shifts, and a supervisor state change during a slew.

@@ -1,0 +1,192 @@
+// Bound assertions of the acquisition engine and its energy lanes.
+module apd_acq_checker
+  import apd_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic        [            1:0] bank_we,
+    input logic                          replay_active,
+    input logic                          replay_bank,
+    input logic                          replay_start,
+    input logic                          replay_end,
+    input logic                          replay_used,
+    input logic        [SegLenWidth-1:0] replay_len,
+    input logic                          pending,
+    input logic                          complete,
+    input logic        [           15:0] lane_busy,
+    input logic        [           15:0] drain_start,
+    input logic        [           15:0] lane_done,
+    input slew_t                         slew,
+    input logic                          slew_busy,
+    input logic                          detect,
+    input logic                          training,
+    input acq_status_t                   status
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // SEGMENT BUFFER
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_bank_rule :
+    assert property (!(bank_we[bank] && replay_active && (replay_bank == 1'(bank))))
+    else $error("segment buffer bank %0d written while it is replayed", bank);
+  end
+
+  a_pending_overflow :
+  assert property (!(complete && pending && !replay_start))
+  else $error("a segment completed while another was still waiting for the replay");
+
+  // SEAMLESS REPLAY
+  a_start_when_free :
+  assert property (pending && (!replay_active || replay_end) |-> replay_start)
+  else $error("a complete segment waited while the replay was free");
+
+  a_back_to_back :
+  assert property (replay_end && pending |=> replay_active)
+  else $error("a cycle was lost between segments");
+
+  // A used segment replays for exactly 16 M cycles without a gap
+  logic [10:0] replay_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_cycles_q <= '0;
+    end else if (replay_start) begin
+      replay_cycles_q <= 11'd1;
+    end else if (replay_active) begin
+      replay_cycles_q <= replay_cycles_q + 1'b1;
+    end
+  end
+
+  a_replay_length :
+  assert property (replay_end && replay_used && !replay_start
+                   |-> replay_cycles_q == 11'(AcqWays) * 11'(replay_len))
+  else
+    $error(
+        "used segment replayed in %0d cycles, expected %0d", replay_cycles_q, AcqWays * replay_len
+    );
+
+  a_replay_continuous :
+  assert property (replay_active && !replay_end |=> replay_active)
+  else $error("the replay stopped inside a segment");
+
+  // DRAIN
+  a_drain_in_pass :
+  assert property ((drain_start & lane_busy) == '0)
+  else
+    $error("a lane was still draining when the next pass ended (0x%04x)", drain_start & lane_busy);
+
+  a_lanes_together :
+  assert property ((lane_done == '0) || (lane_done == '1))
+  else $error("energy lanes finished apart (0x%04x)", lane_done);
+
+  // SLEW HANDSHAKE
+  a_slew_held :
+  assert property (slew.valid && slew_busy |=> slew.valid && $stable(slew.count))
+  else $error("slew request dropped or changed before it was accepted");
+
+  a_slew_idle :
+  assert property ($rose(slew.valid) |-> !slew_busy)
+  else $error("slew requested while a slew is in progress");
+
+  a_slew_delay :
+  assert property (slew.valid |-> !slew.advance && (slew.count != '0))
+  else $error("slew request is not a delay of at least one half-chip");
+
+  // DETECTION
+  a_no_training_detect :
+  assert property (detect |-> !training)
+  else $error("detection reported from a training dwell");
+
+  a_detect_above_threshold :
+  assert property (detect |-> status.peak_energy > status.threshold)
+  else
+    $error(
+        "detection with the peak %0d not above the threshold %0d",
+        status.peak_energy,
+        status.threshold
+    );
+
+endmodule
+
+// Bound assertions of one energy lane.
+module apd_acq_lane_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        energy_valid,
+    input logic        energy_add,
+    input logic        energy_odd,
+    input logic [18:0] energy_value,
+    input logic [ 4:0] energy_shift,
+    input logic [31:0] cell_old_low,
+    input logic [31:0] cell_old_high,
+    input logic [31:0] cell_next
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The largest coherent sum is 64 x 7 in each part
+  localparam logic [19:0] PowerMax = 20'd401408;
+
+  logic [19:0] energy_max;
+  logic [31:0] cell_old;
+
+  assign energy_max = (energy_shift == '0) ? PowerMax
+      : 20'((PowerMax + (20'd1 << (energy_shift - 1'b1))) >> energy_shift);
+  assign cell_old = energy_odd ? cell_old_high : cell_old_low;
+
+  a_energy_range :
+  assert property (energy_valid |-> 20'(energy_value) <= energy_max)
+  else $error("segment energy %0d above its bound %0d", energy_value, energy_max);
+
+  a_cell_saturates :
+  assert property (energy_valid && energy_add |-> cell_next >= cell_old)
+  else $error("cell wrapped from %0d to %0d", cell_old, cell_next);
+
+  a_cell_exact :
+  assert property (energy_valid && energy_add && (cell_next != '1)
+                   |-> cell_next == cell_old + 32'(energy_value))
+  else $error("cell %0d plus %0d gave %0d", cell_old, energy_value, cell_next);
+
+endmodule
+
+bind apd_acq apd_acq_checker u_acq_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bank_we      (u_segment.bank_we),
+    .replay_active(u_segment.replay_active_q),
+    .replay_bank  (u_segment.replay_bank_q),
+    .replay_start (u_segment.replay_start),
+    .replay_end   (u_segment.replay_end),
+    .replay_used  (u_segment.replay_tag_q.active),
+    .replay_len   (u_segment.replay_len_q),
+    .pending      (u_segment.pending_q),
+    .complete     (u_segment.complete),
+    .lane_busy    (u_energy.lane_busy),
+    .drain_start  (u_energy.drain_start),
+    .lane_done    (u_energy.lane_done),
+    .slew         (acq_codegen_slew),
+    .slew_busy    (codegen_acq_slew_busy),
+    .detect       (acq_supervisor_detect),
+    .training     (ctrl_status_training),
+    .status       (acq_hostif_status)
+);
+
+bind apd_acq_lane apd_acq_lane_checker u_lane_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .energy_valid (energy_q.valid),
+    .energy_add   (!energy_q.tag.load),
+    .energy_odd   (energy_q.member[0]),
+    .energy_value (energy_value_q),
+    .energy_shift (energy_q.tag.energy_shift),
+    .cell_old_low (rd_data[31:0]),
+    .cell_old_high(old_high_q),
+    .cell_next    (cell_next)
+);

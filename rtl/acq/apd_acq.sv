@@ -1,0 +1,128 @@
+// Acquisition engine with segment replay through 256 correlators, search, verify and hold-in.
+module apd_acq
+  import apd_pkg::*;
+  import apd_acq_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  replica_t                          codegen_acq_replica,
+    input  prompt_t                           carrier_acq_prompt,
+    input  acq_cfg_t                          hostif_acq_cfg,
+    input  sup_ctrl_t                         supervisor_acq_ctrl,
+    input  logic                              codegen_acq_slew_busy,
+    output slew_t                             acq_codegen_slew,
+    output logic signed [CodeOffsetWidth-1:0] acq_codegen_bin,
+    output logic                              acq_supervisor_detect,
+    output logic                              acq_supervisor_verified,
+    output logic                              acq_supervisor_verify_fail,
+    output logic                              acq_supervisor_search_wrap,
+    output logic                              acq_supervisor_pn_lock,
+    output acq_status_t                       acq_hostif_status
+);
+
+  // INTERNAL SIGNALS
+  seg_offer_t                         ctrl_segment_offer;
+  logic                               ctrl_segment_abort;
+  logic                               segment_ctrl_start;
+  logic                               segment_ctrl_step;
+  replay_ctrl_t                       segment_line_ctrl_p1;
+  seg_word_t                          segment_line_word_p1;
+  replay_t       [        Groups-1:0] line_corr_replay_p4;
+  logic          [AcqCorrelators-1:0] line_corr_code_p4;
+  coh_t          [AcqCorrelators-1:0] corr_lane_shadow;
+  drain_t        [        Groups-1:0] corr_lane_drain;
+  dwell_result_t                      energy_ctrl_result;
+  logic          [     CellWidth-1:0] ctrl_energy_threshold;
+  logic          [   AcqHypWidth-1:0] ctrl_energy_centre;
+  logic          [     CellWidth-1:0] ctrl_holdin_threshold;
+  logic                               ctrl_holdin_active;
+  logic                               ctrl_holdin_start;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               ctrl_status_training;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SEGMENT BUFFER AND REPLAY
+  apd_acq_segment u_segment (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .codegen_acq_replica (codegen_acq_replica),
+      .ctrl_segment_offer  (ctrl_segment_offer),
+      .ctrl_segment_abort  (ctrl_segment_abort),
+      .segment_ctrl_start  (segment_ctrl_start),
+      .segment_ctrl_step   (segment_ctrl_step),
+      .segment_line_ctrl_p1(segment_line_ctrl_p1),
+      .segment_line_word_p1(segment_line_word_p1)
+  );
+
+  // CODE LINE
+  apd_acq_codeline u_codeline (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .segment_line_ctrl_p1(segment_line_ctrl_p1),
+      .segment_line_word_p1(segment_line_word_p1),
+      .line_corr_replay_p4 (line_corr_replay_p4),
+      .line_corr_code_p4   (line_corr_code_p4)
+  );
+
+  // CORRELATORS
+  apd_acq_correlators u_correlators (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .line_corr_replay_p4(line_corr_replay_p4),
+      .line_corr_code_p4  (line_corr_code_p4),
+      .corr_lane_shadow   (corr_lane_shadow),
+      .corr_lane_drain    (corr_lane_drain)
+  );
+
+  // ENERGY LANES AND CELLS
+  apd_acq_energy u_energy (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .corr_lane_drain      (corr_lane_drain),
+      .corr_lane_shadow     (corr_lane_shadow),
+      .ctrl_energy_threshold(ctrl_energy_threshold),
+      .ctrl_energy_centre   (ctrl_energy_centre),
+      .energy_ctrl_result   (energy_ctrl_result)
+  );
+
+  // CONTROL
+  apd_acq_ctrl u_ctrl (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .hostif_acq_cfg            (hostif_acq_cfg),
+      .supervisor_acq_ctrl       (supervisor_acq_ctrl),
+      .codegen_acq_slew_busy     (codegen_acq_slew_busy),
+      .segment_ctrl_start        (segment_ctrl_start),
+      .segment_ctrl_step         (segment_ctrl_step),
+      .energy_ctrl_result        (energy_ctrl_result),
+      .ctrl_segment_offer        (ctrl_segment_offer),
+      .ctrl_segment_abort        (ctrl_segment_abort),
+      .ctrl_energy_threshold     (ctrl_energy_threshold),
+      .ctrl_energy_centre        (ctrl_energy_centre),
+      .ctrl_holdin_threshold     (ctrl_holdin_threshold),
+      .ctrl_holdin_active        (ctrl_holdin_active),
+      .ctrl_holdin_start         (ctrl_holdin_start),
+      .acq_codegen_slew          (acq_codegen_slew),
+      .acq_codegen_bin           (acq_codegen_bin),
+      .acq_supervisor_detect     (acq_supervisor_detect),
+      .acq_supervisor_verified   (acq_supervisor_verified),
+      .acq_supervisor_verify_fail(acq_supervisor_verify_fail),
+      .acq_supervisor_search_wrap(acq_supervisor_search_wrap),
+      .ctrl_status_training      (ctrl_status_training),
+      .ctrl_status               (acq_hostif_status)
+  );
+
+  // HOLD-IN
+  apd_acq_holdin u_holdin (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .carrier_acq_prompt    (carrier_acq_prompt),
+      .hostif_acq_cfg        (hostif_acq_cfg),
+      .ctrl_holdin_active    (ctrl_holdin_active),
+      .ctrl_holdin_start     (ctrl_holdin_start),
+      .ctrl_holdin_threshold (ctrl_holdin_threshold),
+      .acq_supervisor_pn_lock(acq_supervisor_pn_lock)
+  );
+
+endmodule

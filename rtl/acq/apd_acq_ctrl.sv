@@ -1,0 +1,562 @@
+// Dwell sequencing, noise floor, thresholds, search, verify, bins and slews.
+module apd_acq_ctrl
+  import apd_pkg::*;
+  import apd_acq_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // The hold-in fields and the DTTL restart belong to other blocks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  acq_cfg_t                            hostif_acq_cfg,
+    input  sup_ctrl_t                           supervisor_acq_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                codegen_acq_slew_busy,
+    input  logic                                segment_ctrl_start,
+    input  logic                                segment_ctrl_step,
+    input  dwell_result_t                       energy_ctrl_result,
+    output seg_offer_t                          ctrl_segment_offer,
+    output logic                                ctrl_segment_abort,
+    output logic          [      CellWidth-1:0] ctrl_energy_threshold,
+    output logic          [    AcqHypWidth-1:0] ctrl_energy_centre,
+    output logic          [      CellWidth-1:0] ctrl_holdin_threshold,
+    output logic                                ctrl_holdin_active,
+    output logic                                ctrl_holdin_start,
+    output slew_t                               acq_codegen_slew,
+    output logic signed   [CodeOffsetWidth-1:0] acq_codegen_bin,
+    output logic                                acq_supervisor_detect,
+    output logic                                acq_supervisor_verified,
+    output logic                                acq_supervisor_verify_fail,
+    output logic                                acq_supervisor_search_wrap,
+    output logic                                ctrl_status_training,
+    output acq_status_t                         ctrl_status
+);
+
+  typedef enum logic [1:0] {
+    ModeIdle,
+    ModeSearch,
+    ModeVerify,
+    ModeHoldin
+  } mode_e;
+
+  typedef enum logic [3:0] {
+    CtrlIdle,
+    CtrlArm,
+    CtrlRun,
+    CtrlWait,
+    CtrlFloor,
+    CtrlUpdate,
+    CtrlDecide,
+    CtrlVerifyCheck,
+    CtrlSlewRequest,
+    CtrlSlewWait,
+    CtrlHold
+  } ctrl_e;
+
+  // MODE
+  mode_e mode;
+  mode_e mode_q;
+  logic  restart;
+
+  always_comb begin
+    unique case (supervisor_acq_ctrl.state)
+      RxPnSearch: mode = ModeSearch;
+      RxPnVerify: mode = ModeVerify;
+      RxCodePullin, RxCarrierSweep, RxCarrierVerify, RxCarrierTrack, RxSymbolSync, RxDataValid:
+      mode = ModeHoldin;
+      default: mode = ModeIdle;
+    endcase
+  end
+
+  assign restart = (mode != mode_q) || supervisor_acq_ctrl.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= ModeIdle;
+    end else begin
+      mode_q <= mode;
+    end
+  end
+
+  assign ctrl_holdin_active = (mode == ModeHoldin);
+  assign ctrl_holdin_start = restart && (mode == ModeHoldin)
+      && ((mode_q != ModeHoldin) || (supervisor_acq_ctrl.state == RxCodePullin));
+
+  // CONFIGURATION AS USED BY A DWELL
+  logic [     SegLenWidth-1:0] cfg_seg_len;
+  logic [   DwellLenWidth-1:0] cfg_dwell_len;
+  logic [     SegLenWidth-1:0] dwell_seg_len_q;
+  logic [   DwellLenWidth-1:0] dwell_len_q;
+  logic [EnergyShiftWidth-1:0] dwell_energy_shift_q;
+  logic [ InputShiftWidth-1:0] dwell_input_shift_q;
+  logic                        cfg_changed;
+
+  always_comb begin
+    cfg_seg_len = hostif_acq_cfg.seg_len;
+    if (cfg_seg_len < SegLenWidth'(SegLenMin)) cfg_seg_len = SegLenWidth'(SegLenMin);
+    if (cfg_seg_len > SegLenWidth'(SegLenMax)) cfg_seg_len = SegLenWidth'(SegLenMax);
+    cfg_dwell_len = (hostif_acq_cfg.dwell_len == '0) ? DwellLenWidth'(1) : hostif_acq_cfg.dwell_len;
+  end
+
+  assign cfg_changed = (cfg_seg_len != dwell_seg_len_q) || (cfg_dwell_len != dwell_len_q)
+      || (hostif_acq_cfg.energy_shift != dwell_energy_shift_q)
+      || (hostif_acq_cfg.input_shift != dwell_input_shift_q);
+
+  // STATE
+  ctrl_e                             ctrl_q;
+  logic                              dwell_start;
+  logic          [DwellLenWidth-1:0] segment_count_q;
+  logic          [ DwellIdWidth-1:0] dwell_id_q;
+  logic                              training_pending_q;
+  logic                              training_q;
+  logic                              resume_q;
+  logic                              slew_verified_q;
+  logic          [    SlewWidth-1:0] slew_count_q;
+  logic          [              1:0] slew_settle_q;
+  logic          [              4:0] verify_done_q;
+  logic          [              4:0] verify_hits_q;
+  logic          [  AcqHypWidth-1:0] centre_q;
+  logic                              detect_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  dwell_result_t                     result_q;  // valid and dwell id are checked before the capture
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [    CellWidth-1:0] threshold_q;
+
+  // CODE LINE FILL
+  // The code generator restarts its code in IDLE, so the line holds stale chips until 4096 new
+  // half-chips have been stored. No dwell starts before that.
+  logic          [    AcqHypWidth:0] line_fill_q;
+  logic                              line_full;
+
+  assign line_full = line_fill_q[AcqHypWidth];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_fill_q <= '0;
+    end else if (supervisor_acq_ctrl.state == RxIdle) begin
+      line_fill_q <= '0;
+    end else if (segment_ctrl_step && !line_full) begin
+      line_fill_q <= line_fill_q + 1'b1;
+    end
+  end
+
+  assign dwell_start = (ctrl_q == CtrlArm) && line_full && segment_ctrl_start;
+
+  // SEGMENT OFFER
+  always_comb begin
+    ctrl_segment_offer                  = '0;
+    ctrl_segment_offer.seg_len          = cfg_seg_len;
+    ctrl_segment_offer.input_shift      = hostif_acq_cfg.input_shift;
+    ctrl_segment_offer.tag.energy_shift = hostif_acq_cfg.energy_shift;
+    ctrl_segment_offer.tag.verify       = (mode == ModeVerify);
+    if ((ctrl_q == CtrlArm) && line_full) begin
+      ctrl_segment_offer.tag.active   = 1'b1;
+      ctrl_segment_offer.tag.load     = 1'b1;
+      ctrl_segment_offer.tag.last     = (cfg_dwell_len == DwellLenWidth'(1));
+      ctrl_segment_offer.tag.dwell_id = dwell_id_q + 1'b1;
+    end else if (ctrl_q == CtrlRun) begin
+      ctrl_segment_offer.seg_len          = dwell_seg_len_q;
+      ctrl_segment_offer.input_shift      = dwell_input_shift_q;
+      ctrl_segment_offer.tag.energy_shift = dwell_energy_shift_q;
+      ctrl_segment_offer.tag.active       = 1'b1;
+      ctrl_segment_offer.tag.last         = (segment_count_q == dwell_len_q - 1'b1);
+      ctrl_segment_offer.tag.dwell_id     = dwell_id_q;
+    end
+  end
+
+  assign ctrl_segment_abort = restart;
+
+  // DWELL CONFIGURATION LATCH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dwell_seg_len_q      <= SegLenWidth'(SegLenMin);
+      dwell_len_q          <= DwellLenWidth'(1);
+      dwell_energy_shift_q <= '0;
+      dwell_input_shift_q  <= '0;
+      training_q           <= 1'b0;
+      dwell_id_q           <= '0;
+    end else if (dwell_start) begin
+      dwell_seg_len_q      <= cfg_seg_len;
+      dwell_len_q          <= cfg_dwell_len;
+      dwell_energy_shift_q <= hostif_acq_cfg.energy_shift;
+      dwell_input_shift_q  <= hostif_acq_cfg.input_shift;
+      training_q           <= training_pending_q || cfg_changed;
+      dwell_id_q           <= dwell_id_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_count_q <= '0;
+    end else if (dwell_start) begin
+      segment_count_q <= DwellLenWidth'(1);
+    end else if ((ctrl_q == CtrlRun) && segment_ctrl_start) begin
+      segment_count_q <= segment_count_q + 1'b1;
+    end
+  end
+
+  // NOISE FLOOR
+  logic        [CellWidth-1:0] floor_q;
+  logic        [CellWidth-1:0] mean;
+  logic signed [  CellWidth:0] floor_diff;
+  logic signed [  CellWidth:0] floor_step_q;
+
+  assign mean = result_q.energy_sum[SumWidth-1:AcqHypWidth];
+  assign floor_diff = $signed({1'b0, mean}) - $signed({1'b0, floor_q});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_step_q <= '0;
+    end else if (ctrl_q == CtrlFloor) begin
+      floor_step_q <= floor_diff >>> hostif_acq_cfg.floor_shift;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_q  <= '0;
+      detect_q <= 1'b0;
+    end else if (ctrl_q == CtrlUpdate) begin
+      floor_q  <= training_q ? mean : CellWidth'($signed({1'b0, floor_q}) + floor_step_q);
+      detect_q <= !training_q && result_q.found && (result_q.peak > threshold_q);
+    end
+  end
+
+  // THRESHOLD MULTIPLIER
+  // Shift-and-add over 16 cycles. It computes the hold-in threshold in the background and is
+  // restarted at each dwell start for the detection threshold, which the last segment needs
+  // only 16 M cycles later.
+  localparam int unsigned MultWidth = 16;
+  localparam int unsigned ProductWidth = MultWidth + CellWidth;
+  logic [             4:0] mult_count_q;
+  logic                    mult_dwell_q;
+  logic [   MultWidth-1:0] mult_operand_q;
+  logic [   CellWidth-1:0] mult_floor_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProductWidth-1:0] mult_acc_q;  // the top bit shifts out after the last step
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ProductWidth-1:0] mult_acc_next;
+  logic [   CellWidth-1:0] mult_result;
+  logic                    mult_done;
+  logic [   CellWidth-1:0] holdin_threshold_q;
+
+  assign mult_acc_next = {mult_acc_q[ProductWidth-2:0], 1'b0}
+      + (mult_operand_q[MultWidth-1] ? ProductWidth'(mult_floor_q) : '0);
+  assign mult_result = (mult_acc_next[ProductWidth-1:CellWidth+8] != '0) ? '1
+      : mult_acc_next[CellWidth+7:8];
+  assign mult_done = (mult_count_q == 5'(MultWidth));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mult_count_q   <= '0;
+      mult_dwell_q   <= 1'b0;
+      mult_operand_q <= '0;
+      mult_floor_q   <= '0;
+      mult_acc_q     <= '0;
+    end else if (dwell_start || (mult_count_q == '0)) begin
+      mult_count_q   <= 5'd1;
+      mult_dwell_q   <= dwell_start;
+      mult_operand_q <= dwell_start ? hostif_acq_cfg.thresh_mult : hostif_acq_cfg.holdin_mult;
+      mult_floor_q   <= floor_q;
+      mult_acc_q     <= '0;
+    end else begin
+      mult_count_q   <= mult_done ? '0 : mult_count_q + 1'b1;
+      mult_operand_q <= {mult_operand_q[MultWidth-2:0], 1'b0};
+      mult_acc_q     <= mult_acc_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_q        <= '0;
+      holdin_threshold_q <= '0;
+    end else if (mult_done && !dwell_start) begin
+      if (mult_dwell_q) begin
+        threshold_q <= mult_result;
+      end else begin
+        holdin_threshold_q <= mult_result;
+      end
+    end
+  end
+
+  assign ctrl_energy_threshold = threshold_q;
+  assign ctrl_holdin_threshold = holdin_threshold_q;
+  assign ctrl_energy_centre    = centre_q;
+
+  // SEARCH POSITION AND CODE-RATE BIN
+  logic        [   RateBinWidth-1:0] cfg_bin_count;
+  logic        [                7:0] cfg_blocks;
+  logic        [   RateBinWidth-1:0] bin_q;
+  logic        [                7:0] block_q;
+  logic signed [CodeOffsetWidth-1:0] bin_magnitude_q;
+  logic signed [CodeOffsetWidth-1:0] bin_offset_q;
+  logic signed [CodeOffsetWidth-1:0] bin_magnitude_next;
+  logic                              bin_reset;
+  logic                              position_advance;
+  logic                              block_wrap;
+  logic                              bin_wrap;
+
+  assign cfg_bin_count = (hostif_acq_cfg.bin_count == '0) ? RateBinWidth'(1)
+      : hostif_acq_cfg.bin_count;
+  assign cfg_blocks = (hostif_acq_cfg.code_blocks == '0) ? 8'd1 : hostif_acq_cfg.code_blocks;
+  assign block_wrap = (block_q >= cfg_blocks - 1'b1);
+  assign bin_wrap = block_wrap && (bin_q >= cfg_bin_count - 1'b1);
+
+  always_comb begin
+    logic signed [CodeOffsetWidth:0] total;
+    total = (CodeOffsetWidth + 1)'(bin_magnitude_q) +
+        (CodeOffsetWidth + 1)'($signed(hostif_acq_cfg.bin_step));
+    if (total[CodeOffsetWidth] != total[CodeOffsetWidth-1]) begin
+      bin_magnitude_next = total[CodeOffsetWidth] ? {1'b1, {(CodeOffsetWidth - 1) {1'b0}}}
+          : {1'b0, {(CodeOffsetWidth - 1) {1'b1}}};
+    end else begin
+      bin_magnitude_next = total[CodeOffsetWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_q           <= '0;
+      block_q         <= '0;
+      bin_magnitude_q <= '0;
+      bin_offset_q    <= '0;
+    end else if (bin_reset || (position_advance && bin_wrap)) begin
+      bin_q           <= '0;
+      block_q         <= '0;
+      bin_magnitude_q <= '0;
+      bin_offset_q    <= '0;
+    end else if (position_advance && block_wrap) begin
+      bin_q   <= bin_q + 1'b1;
+      block_q <= '0;
+      if (!bin_q[0]) begin
+        bin_magnitude_q <= bin_magnitude_next;
+        bin_offset_q    <= bin_magnitude_next;
+      end else begin
+        bin_offset_q <= -bin_magnitude_q;
+      end
+    end else if (position_advance) begin
+      block_q <= block_q + 1'b1;
+    end
+  end
+
+  assign acq_codegen_bin = bin_offset_q;
+
+  // CONTROL SEQUENCE
+  logic verify_pass;
+  logic verify_fail;
+  logic event_detect;
+  logic event_verified;
+  logic event_verify_fail;
+  logic event_search_wrap;
+  logic slew_accept;
+
+  assign verify_pass = (verify_hits_q >= 5'(hostif_acq_cfg.verify_a));
+  assign verify_fail = (verify_hits_q + 5'(hostif_acq_cfg.verify_b))
+      < (5'(hostif_acq_cfg.verify_a) + verify_done_q);
+  assign slew_accept = (ctrl_q == CtrlSlewRequest) && !codegen_acq_slew_busy;
+
+  always_comb begin
+    bin_reset         = 1'b0;
+    position_advance  = 1'b0;
+    event_detect      = 1'b0;
+    event_verified    = 1'b0;
+    event_verify_fail = 1'b0;
+    event_search_wrap = 1'b0;
+    if (restart) begin
+      bin_reset        = (mode == ModeSearch) && !resume_q;
+      position_advance = (mode == ModeSearch) && resume_q;
+    end else if ((ctrl_q == CtrlDecide) && (mode == ModeSearch) && !training_q && !detect_q) begin
+      position_advance = 1'b1;
+    end
+    if (!restart && (ctrl_q == CtrlDecide) && (mode == ModeSearch) && !training_q) begin
+      event_detect = detect_q;
+    end
+    if (position_advance && bin_wrap) begin
+      event_search_wrap = 1'b1;
+    end
+    if (!restart && (ctrl_q == CtrlVerifyCheck)) begin
+      event_verified    = verify_pass && (centre_q == '0);
+      event_verify_fail = !verify_pass && verify_fail;
+    end
+    if (!restart && (ctrl_q == CtrlSlewWait) && (slew_settle_q == '0) && !codegen_acq_slew_busy) begin
+      event_verified = slew_verified_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q          <= CtrlIdle;
+      resume_q        <= 1'b0;
+      slew_verified_q <= 1'b0;
+      slew_count_q    <= '0;
+      slew_settle_q   <= '0;
+      verify_done_q   <= '0;
+      verify_hits_q   <= '0;
+      centre_q        <= '0;
+    end else if (restart) begin
+      unique case (mode)
+        ModeSearch: begin
+          resume_q        <= 1'b0;
+          slew_verified_q <= 1'b0;
+          slew_count_q    <= SlewWidth'(BlockSlew);
+          ctrl_q          <= (resume_q && (cfg_blocks > 8'd1)) ? CtrlSlewRequest : CtrlArm;
+        end
+        ModeVerify: begin
+          verify_done_q <= '0;
+          verify_hits_q <= '0;
+          if (supervisor_acq_ctrl.fast_reacq) begin
+            centre_q <= '0;
+          end
+          ctrl_q <= CtrlVerifyCheck;
+        end
+        default: ctrl_q <= CtrlIdle;
+      endcase
+    end else begin
+      unique case (ctrl_q)
+        CtrlArm: begin
+          if (dwell_start) begin
+            ctrl_q <= (cfg_dwell_len == DwellLenWidth'(1)) ? CtrlWait : CtrlRun;
+          end
+        end
+        CtrlRun: begin
+          if (segment_ctrl_start && (segment_count_q == dwell_len_q - 1'b1)) begin
+            ctrl_q <= CtrlWait;
+          end
+        end
+        CtrlWait: begin
+          if (energy_ctrl_result.valid && (energy_ctrl_result.dwell_id == dwell_id_q)) begin
+            ctrl_q <= CtrlFloor;
+          end
+        end
+        CtrlFloor:  ctrl_q <= CtrlUpdate;
+        CtrlUpdate: ctrl_q <= CtrlDecide;
+        CtrlDecide: begin
+          if (training_q) begin
+            ctrl_q <= CtrlArm;
+          end else if (mode == ModeSearch) begin
+            if (detect_q) begin
+              centre_q <= result_q.index;
+              ctrl_q   <= CtrlHold;
+            end else begin
+              slew_verified_q <= 1'b0;
+              slew_count_q    <= SlewWidth'(BlockSlew);
+              ctrl_q          <= (cfg_blocks > 8'd1) ? CtrlSlewRequest : CtrlArm;
+            end
+          end else begin
+            verify_done_q <= verify_done_q + 1'b1;
+            if (detect_q) begin
+              verify_hits_q <= verify_hits_q + 1'b1;
+              centre_q      <= result_q.index;
+            end
+            ctrl_q <= CtrlVerifyCheck;
+          end
+        end
+        CtrlVerifyCheck: begin
+          if (verify_pass) begin
+            slew_verified_q <= 1'b1;
+            slew_count_q    <= SlewWidth'(centre_q);
+            ctrl_q          <= (centre_q == '0) ? CtrlHold : CtrlSlewRequest;
+          end else if (verify_fail) begin
+            resume_q <= 1'b1;
+            ctrl_q   <= CtrlHold;
+          end else begin
+            ctrl_q <= CtrlArm;
+          end
+        end
+        CtrlSlewRequest: begin
+          if (slew_accept) begin
+            slew_settle_q <= 2'd2;
+            ctrl_q        <= CtrlSlewWait;
+          end
+        end
+        CtrlSlewWait: begin
+          if (slew_settle_q != '0) begin
+            slew_settle_q <= slew_settle_q - 1'b1;
+          end else if (!codegen_acq_slew_busy) begin
+            ctrl_q <= slew_verified_q ? CtrlHold : CtrlArm;
+          end
+        end
+        default:    ;
+      endcase
+    end
+  end
+
+  // RESULT CAPTURE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q <= '0;
+    end else if ((ctrl_q == CtrlWait) && energy_ctrl_result.valid
+                 && (energy_ctrl_result.dwell_id == dwell_id_q)) begin
+      result_q <= energy_ctrl_result;
+    end
+  end
+
+  // TRAINING REQUEST
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      training_pending_q <= 1'b1;
+    end else if (supervisor_acq_ctrl.state == RxIdle) begin
+      training_pending_q <= 1'b1;
+    end else if (!restart && (ctrl_q == CtrlDecide) && training_q) begin
+      training_pending_q <= 1'b0;
+    end
+  end
+
+  // SLEW REQUEST
+  always_comb begin
+    acq_codegen_slew         = '0;
+    acq_codegen_slew.valid   = (ctrl_q == CtrlSlewRequest);
+    acq_codegen_slew.advance = 1'b0;
+    acq_codegen_slew.count   = slew_count_q;
+  end
+
+  // EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_supervisor_detect      <= 1'b0;
+      acq_supervisor_verified    <= 1'b0;
+      acq_supervisor_verify_fail <= 1'b0;
+      acq_supervisor_search_wrap <= 1'b0;
+    end else begin
+      acq_supervisor_detect      <= event_detect;
+      acq_supervisor_verified    <= event_verified;
+      acq_supervisor_verify_fail <= event_verify_fail;
+      acq_supervisor_search_wrap <= event_search_wrap;
+    end
+  end
+
+  // STATUS
+  logic [15:0] dwell_count_q;
+  logic [15:0] detect_count_q;
+  logic        dwell_decided;
+
+  assign dwell_decided = !restart && (ctrl_q == CtrlDecide);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dwell_count_q  <= '0;
+      detect_count_q <= '0;
+    end else if (dwell_decided) begin
+      if (dwell_count_q != '1) begin
+        dwell_count_q <= dwell_count_q + 1'b1;
+      end
+      if (event_detect && (detect_count_q != '1)) begin
+        detect_count_q <= detect_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ctrl_status              = '0;
+    ctrl_status.peak_index   = result_q.index;
+    ctrl_status.peak_energy  = result_q.peak;
+    ctrl_status.noise_floor  = floor_q;
+    ctrl_status.threshold    = threshold_q;
+    ctrl_status.cross_count  = result_q.crossings;
+    ctrl_status.dwell_count  = dwell_count_q;
+    ctrl_status.detect_count = detect_count_q;
+    ctrl_status.bin          = bin_q;
+  end
+
+  assign ctrl_status_training = training_q;
+
+endmodule

@@ -1,0 +1,24 @@
+// Simulation model of the ASAP7 fakeram7_256x32 one-port RAM macro.
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  logic [31:0] words[256];
+
+  // Registered read, as the Liberty file times rd_out from the rising clock edge
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        words[addr_in] <= wd_in;
+      end else begin
+        rd_out <= words[addr_in];
+      end
+    end
+  end
+
+endmodule
