@@ -173,7 +173,7 @@ package apd_pkg;
     logic [DwellLenWidth-1:0]   dwell_len;     // segments per dwell
     logic [4:0]                 energy_shift;
     logic [3:0]                 input_shift;   // correlator input requantization
-    logic [15:0]                thresh_mult;   // unsigned Q8.8
+    logic [23:0]                thresh_mult;   // unsigned Q8.16
     logic [3:0]                 floor_shift;   // noise-floor recursion gain 2^-shift
     logic [3:0]                 verify_a;
     logic [3:0]                 verify_b;

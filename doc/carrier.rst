@@ -1,0 +1,587 @@
+Carrier recovery
+================
+
+``apd_carrier`` despreads the prompt, integrates it over each Manchester
+half-symbol and closes a Costas loop on the carrier NCO of the front end. The
+loop output is the Doppler word ``carrier_chain_doppler``, which the front end
+adds to the IF increment. A triangular sweep moves the same word until a lock
+detector on the half-symbol arms stops it. The unit runs once per baseband
+sample for the despreader and arms, and once per half-symbol (at least 770
+cycles apart) for everything else, so the half-symbol work shares one 18 x 18
+multiplier.
+
+The design follows the Costas loop, sweep and lock detection sections of
+"Hardware Simulation of Ku-Band Spacecraft Receiver and Bit Synchronizer,
+Volume I" (sections 4.1 to 4.5), with the changes below:
+
+- the arms are digital integrate-and-dump filters matched to the half-symbol,
+- the loop gain is normalized by the coherent arm power after preliminary lock,
+- a split-arm frequency check rejects false locks one symbol rate off.
+
+The unit is split into four modules.
+
+==========================  ==================================================
+Module                      Contents
+==========================  ==================================================
+``apd_carrier``             mode decode, configuration latch, status
+``apd_carrier_despread``    prompt despreader and the four half-symbol arms
+``apd_carrier_loop``        update sequencer, arm AGC, Costas discriminator,
+                            loop filter, sweep and Doppler word
+``apd_carrier_lockdet``     lock detector dumps, false-lock check, lock flags
+==========================  ==================================================
+
+Ports
+-----
+
+==============================  ===  ====================  =================================
+Port                            Dir  Type                  Meaning
+==============================  ===  ====================  =================================
+``clk``                         in   logic                 333.33 MHz clock
+``rst_n``                       in   logic                 asynchronous reset, active low
+``codegen_carrier_replica``     in   ``replica_t``         baseband sample and shaped prompt
+``symsync_carrier_hsym``        in   ``hsym_t``            half-symbol strobe
+``hostif_carrier_cfg``          in   ``carrier_cfg_t``     run-time configuration
+``supervisor_carrier_ctrl``     in   ``sup_ctrl_t``        receive state and entry strobe
+``carrier_chain_doppler``       out  signed [31:0]         Doppler word, NCO units
+``carrier_chain_prompt``        out  ``prompt_t``          despread prompt, one per sample
+``carrier_supervisor_prelock``  out  logic                 preliminary lock
+``carrier_supervisor_lock``     out  logic                 verified lock
+``carrier_supervisor_settled``  out  logic                 tracking settled
+``carrier_hostif_status``       out  ``carrier_status_t``  telemetry
+==============================  ===  ====================  =================================
+
+Every output is a flop. After reset all outputs are zero.
+
+Modes
+-----
+
+The unit decodes its mode from ``supervisor_carrier_ctrl.state``.
+
+==================  =========  =========  ==============  ========  ===============  ======================
+State               Prompt     Arms, AGC  Loop filter     Sweep     Lock detector    Doppler word
+==================  =========  =========  ==============  ========  ===============  ======================
+IDLE to PN_VERIFY   off        off        cleared         cleared   cleared          held at zero
+CODE_PULLIN         on         on         cleared         cleared   cleared          held at zero
+CARRIER_SWEEP       on         on         second order    runs      short dumps      sweep plus loop
+CARRIER_VERIFY      on         on         second order    stopped   long dump        sweep plus loop
+CARRIER_TRACK on    on         on         third order     stopped   long dumps       sweep plus loop
+==================  =========  =========  ==============  ========  ===============  ======================
+
+Note that the loop is open below CARRIER_SWEEP and the Doppler word is then
+held at zero. Fast reacquisition from a stored Doppler word is not supported
+yet. The loop is also open while a false-lock skip runs (see below), and the
+Doppler word then moves with the sweep alone.
+
+The AGC gain is held, not cleared, below CODE_PULLIN, so a reacquisition starts
+from the last arm level.
+
+Prompt despreader
+-----------------
+
+For every replica sample with ``valid`` set and ``slewing`` clear, and with the
+state at CODE_PULLIN or later, the despreader forms
+
+.. code-block:: text
+
+   prompt.re = sat16((sample.re * shaped + 4) >>> 3)
+   prompt.im = sat16((sample.im * shaped + 4) >>> 3)
+
+The product of the 12-bit sample and the 8-bit shaped chip is 20 bits. The
+shift by 3 keeps every product except (-2048)(-128) inside 16 bits, and that one
+saturates to 32767. ``carrier_chain_prompt.valid`` is asserted exactly 2 cycles
+after the replica ``valid``.
+
+A sample with ``slewing`` set is discarded. It produces no prompt strobe and
+does not enter the arms or the sample count. Below CODE_PULLIN no prompt strobe
+is produced and the value holds.
+
+Half-symbol arms
+----------------
+
+Each prompt is added into one of four 32-bit saturating accumulators, the I and
+Q arms of the first part and of the second part of the half-symbol. Sample k of
+the half-symbol (counting accumulated samples from 0) goes to the first part
+when k < L >> 1, where L is the sample count of the previous half-symbol, and to
+the second part otherwise. The count saturates at 65535. After reset L is zero
+and every sample goes to the second part until the first strobe.
+
+A prompt is in the accumulators by the cycle in which its strobe is visible, so
+an hsym strobe up to 3 cycles after the prompt applies to the right sample. On
+the strobe the four sums and L are copied for the update and the accumulators
+restart from the next sample.
+
+The full half-symbol arms are the sums of the two parts after normalization.
+The split costs nothing in the Costas path and feeds the false-lock check.
+
+Arm normalization and AGC
+-------------------------
+
+Each part sum A is first brought to 16 bits by a programmed shift and then
+multiplied by the AGC gain G.
+
+.. code-block:: text
+
+   x   = sat16((A + r) >>> arm_shift)          r = 2^(arm_shift-1), or 0 if arm_shift = 0
+   n   = sat16((x * Gh + 2^11) >>> 12)         Gh = G[23:8], unsigned Q4.12
+   I   = sat16(nI1 + nI2)
+   Q   = sat16(nQ1 + nQ2)
+
+G is a 24-bit unsigned gain in Q4.20, reset to 1.0 and held between 2^-8 and
+16 - 2^-20. Once per half-symbol it is updated from the arm power.
+
+.. code-block:: text
+
+   p    = I*I + Q*Q     (noncoherent)   or   I*I - Q*Q     (coherent)
+   ref  = arm_ref                       or   coh_ref
+   err  = sat17(ref - (p >>> 10))
+   G    = clamp(G + ((Gh * err) >>> (s + 5)), 2^12, 2^24 - 1)
+
+The noncoherent detector is used in CARRIER_SWEEP and CODE_PULLIN while
+preliminary lock is clear. From preliminary lock on, and in every state from
+CARRIER_VERIFY on, the coherent detector is used. The shift s is
+``agc_fast_shift`` below CARRIER_TRACK and ``agc_slow_shift`` from
+CARRIER_TRACK on.
+
+In steady state the noncoherent AGC holds the mean of I² + Q² at
+``arm_ref`` x 2^10, and the coherent AGC holds the mean of I² - Q² (the signal
+power A²) at ``coh_ref`` x 2^10. The time constant of either is
+2^(s-1) x 8192 / ``ref`` updates.
+
+We use the coherent detector after preliminary lock because the noncoherent
+level is mostly noise at low C/N0. With a fixed I² + Q² the Costas slope would
+vary by a factor of 2.8 between 48.7 and 54.7 dB-Hz, while a fixed I² - Q²
+gives the same slope, and so the same BL, at every C/N0.
+
+Note that ``err`` is only saturated to its 17-bit operand. A clamp at
+±``ref`` would make the AGC hold the median of p instead of its mean, and at
+48.3 dB-Hz the median of I² - Q² is well below the mean.
+
+The coherent AGC follows a signal that has faded towards its upper gain limit.
+The gain then recovers at the same rate when the signal returns.
+
+Costas discriminator
+--------------------
+
+.. code-block:: text
+
+   e = sat16((I * Q + 2^13) >>> 14)
+
+With a residual carrier phase φ and arm amplitude A, I·Q = (A²/2) sin 2φ plus
+noise, whatever the data sign. The slope at φ = 0 is
+
+.. code-block:: text
+
+   Kd = A² / 2^14   LSB of e per radian of φ
+
+which is ``coh_ref``/16 in coherent mode and η x ``arm_ref``/16 in
+noncoherent mode, with η = SNRh / (SNRh + 2) and SNRh = 2 (C/N0) Th for a
+half-symbol of length Th. A positive error raises the Doppler word.
+
+Loop filter
+-----------
+
+Each gain is a 16-bit unsigned mantissa k and a 6-bit shift s, g = k x 2^-s in
+units of Doppler LSB per LSB of e. The products t = k·e are 33-bit signed and
+are aligned into the integrator format Q32.32 (64-bit signed) as
+
+.. code-block:: text
+
+   T = sat64((t << 32) >>> s)          floor
+
+At every loop update, with T1, T2, T3 from the active gain set:
+
+.. code-block:: text
+
+   second order (CARRIER_SWEEP, CARRIER_VERIFY)
+     V1 = sat64(V1 + T2)
+     V2 = 0
+
+   third order (CARRIER_TRACK on)
+     V2 = sat64(V2 + T3)
+     V1 = sat64(V1 + sat64(T2 + V2))
+
+   Y  = sat64(V1 + T1)
+   D  = sat32(((S << 24) + Y) >>> 32)   floor
+
+S is the sweep register (below). V1 holds the loop frequency in Doppler LSB,
+V2 the frequency change per update. Both saturate. V2 starts at zero on entry
+to CARRIER_TRACK, and V1 carries on, so the Doppler word has no step at the
+change of order.
+
+Define the loop constant
+
+.. code-block:: text
+
+   G0 = Kd x 2π x Th x Fclk / 2^32
+
+with Fclk = 333.33 MHz (one Doppler LSB is 0.0776 Hz). The per-update gains are
+Kp = G0 g1, Ki = G0 g2, Kii = G0 g3, and for Kp well below 1 the loop
+bandwidth is
+
+.. code-block:: text
+
+   second order   BL = (Kp + Ki/Kp) / (4 Th)
+                  ζ  = Kp / (2 sqrt(Ki))
+
+   third order    w  = Kii^(1/3),  a = Ki / w²,  b = Kp / w
+                  BL = (w / Th) (a b² + a² - b) / (4 (a b - 1))
+
+The third-order loop is stable for a b > 1. We design it with a = 1.1 and
+b = 2.4 (BL = 0.7845 w / Th), which leaves margin for the gain error of the
+coherent AGC. It has no steady-state error for a constant Doppler rate, so the
+500 Hz/s of the specification costs no phase. The second-order pull-in loop is
+designed with ζ = 0.707 at 48.3 dB-Hz.
+
+Note that Kd in the sweep depends on η. We set ``coh_ref`` to
+η(48.3 dB-Hz) x ``arm_ref``, so the pull-in loop has the same gain in the
+sweep at 48.3 dB-Hz as in CARRIER_VERIFY at any C/N0. At higher C/N0 the sweep
+loop is wider (5700 Hz at 60 dB-Hz with the design-point gains).
+
+Sweep
+-----
+
+S is a 40-bit signed register in Q32.8 Doppler LSB with a direction bit. It
+steps once per loop update, and only in CARRIER_SWEEP with preliminary lock and
+lock both clear. With u = ``sweep_step`` (unsigned Q16.8), H = ``sweep_high``
+x 2^8 and L = ``sweep_low`` x 2^8:
+
+- going up, S + u > H reverses the direction and S becomes S - u, else S
+  becomes S + u,
+- going down, S - u < L reverses the direction and S becomes S + u, else S
+  becomes S - u.
+
+S never jumps, so a start outside the limits walks towards them. The sweep
+stops where it is when preliminary lock is asserted and resumes from that value
+in the same direction if verification fails. After reset and below
+CARRIER_SWEEP, S is zero and the direction is up.
+
+On every entry into CARRIER_SWEEP the next update folds the loop into the
+sweep (S becomes S + (V1 >>> 24)) and clears V1 and V2. After a carrier loss
+the sweep therefore restarts from the last tracked frequency. After a failed
+verification V1 is already zero and the sweep resumes where it stopped.
+
+The Doppler word changes only at a loop update, and is cleared on the first
+clock edge in any state below CARRIER_SWEEP. The front end changes only its
+increment, so the NCO phase stays continuous across sweep steps, reversals and
+every update.
+
+The default span is 240 kHz at the 2φ detector, that is ±60 kHz at the NCO
+(``sweep_low`` = -773094, ``sweep_high`` = 773094). One pass then takes 1.0 s
+at the design-point rate.
+
+Sweep rate
+~~~~~~~~~~
+
+The loop holds a frequency ramp of R Hz/s at the NCO with a static 2φ error of
+k = 2R / (ωn² / 2π) radians. The 90 % sweep rates of 15 to 28 kHz/s that the
+reference gives at BL = 500 Hz correspond to k between 0.1 and 0.4, depending on
+whether they are read at the detector or at the NCO, and we keep k at 0.19 at
+48.3 dB-Hz. At BL = 500 Hz a pass would take 4 to 8 s. A pull-in BL of
+1500 Hz allows 120 kHz/s and a pass of 1.0 s, at a 2φ jitter of about 35° rms
+at 48.3 dB-Hz in the pull-in loop.
+
+Lock detector
+-------------
+
+The lock detector sums, over a dump of N half-symbols,
+
+.. code-block:: text
+
+   C = Σ (I² - Q²)        48-bit signed, saturating
+   P = Σ (I² + Q²)        48-bit unsigned, saturating
+
+and the dump passes when 256 C > f P, with f the programmed fraction (unsigned,
+2^-8 units). The product f P is formed by eight shift-and-add steps and is
+exact. In lock, C/P tends to η E[cos 2φ]. With noise only it has zero mean and
+a standard deviation of 1/sqrt(N).
+
+The detector runs in three phases.
+
+- Search. In CARRIER_SWEEP, dumps of ``prelock_len`` half-symbols with
+  ``prelock_frac``. A pass asserts ``carrier_supervisor_prelock``, which stops
+  the sweep.
+- Verify. A dump of ``verify_len`` half-symbols starts with the next update.
+  It passes when the ratio test with ``lock_frac`` passes and the false-lock
+  check passes. A pass asserts ``carrier_supervisor_lock``. A failure clears
+  preliminary lock, clears both loop integrators at the next update, and sends
+  the detector back to search.
+- Monitor. Dumps of ``verify_len`` with ``lock_frac`` continue while locked. A
+  failed dump clears lock, preliminary lock and settled, and a passing dump sets
+  lock and preliminary lock again. In CARRIER_VERIFY a failed monitor dump is a
+  failed verification.
+
+``carrier_supervisor_settled`` is asserted after ``settle_len`` consecutive
+updates with lock asserted in CARRIER_TRACK or later. Lock implies preliminary
+lock, and settled implies lock. On entry into CARRIER_SWEEP and below it the
+detector restarts in search with every flag clear. A running false-lock skip
+survives the entry and is cleared only below CARRIER_SWEEP.
+
+A beat note that crosses the short threshold while the sweep passes the signal
+stops the sweep with a residual frequency. If the pull-in loop does not lock in
+the verify dump, the residual averages C towards zero and the ratio test fails.
+If it does lock, the lock is real.
+
+After each long dump, C/P is formed by a 16-step shift-subtract unit and
+reported as ``lock_metric`` (signed Q1.15).
+
+False-lock check
+----------------
+
+At 50 ksym/s (Th = 10 µs) a carrier error of 50 kHz turns the carrier by 180°
+per half-symbol. The Costas error sees 2φ, which then turns by 360°, so I·Q is
+the same as at zero error. The loop can lock there with 0.405 of the arm power,
+and C/P is then 0.54 at 54.7 dB-Hz, against 0.40 for a true lock at
+48.3 dB-Hz. No ratio threshold separates the two.
+
+We test for the frequency offset directly. Over the verify dump we sum
+
+.. code-block:: text
+
+   X = Σ (nI1 nQ2 - nQ1 nI2)      50-bit signed, saturating
+   Y = Σ (nI1 nI2 + nQ1 nQ2)      50-bit signed, saturating
+
+which are the imaginary and real parts of Σ P2 conj(P1), with P1 and P2 the
+normalized first- and second-part arms. The data sign is the same in both
+parts, so it cancels. A residual frequency Δf turns P2 against P1 by
+π Δf Th. The check passes when
+
+.. code-block:: text
+
+   Y > 0   and   64 |X| <= h Y
+
+with h = ``falselock_frac`` (unsigned Q2.6). The default h = 64 accepts a
+turn of at most 45°, that is a residual frequency below 1/(4 Th) in magnitude.
+The false lock above turns by 90° and fails with Y near zero. At 216 ksym/s and 48.3 dB-Hz a true lock gives
+E[Y] = 0.156 σ² per half-symbol against a standard deviation of 1.52 σ² for X
+and Y (σ² the noise variance of one part). Over 8192 half-symbols the margin
+is 5.4 standard deviations. The turn between parts does not depend on the
+loop phase, so loop jitter does not reduce Y.
+
+When the ratio test passes and this check fails, the loop integrators are
+cleared and the loop is held open for ``skip_len`` updates while the sweep runs.
+The lock detector does not integrate during the skip. This carries the sweep
+past the false point, which would otherwise capture the loop again. A failure
+of the ratio test alone starts no skip. ``falselock_count`` in the status
+counts these rejections and saturates at 255.
+
+Update sequence and latency
+---------------------------
+
+On the hsym strobe the unit copies the part sums, the mode and the
+configuration, and a sequencer runs the half-symbol arithmetic above through the
+shared multiplier, one product per cycle with two cycles of latency.
+
+==========================================  ==============================
+Event                                       Cycles after the hsym strobe
+==========================================  ==============================
+new Doppler word at the output              28
+lock flags after the last update of a dump  30
+``lock_metric`` after a long dump           38
+==========================================  ==============================
+
+Flags that change after an update take effect at the next one. The sequencer
+is busy for 26 cycles, and an hsym strobe must not arrive while it runs, which
+the checker asserts.
+
+Configuration fields are copied at the strobe, so an apply takes effect at the
+next update as a whole.
+
+Fixed-point formats and quantization
+------------------------------------
+
+==================  ==========================  ===========  ======================================
+Quantity            Format                      Overflow     Quantization against the noise
+==================  ==========================  ===========  ======================================
+prompt              signed 16, integer          saturates    1/12 LSB² against about 2^22, below
+                                                             -70 dB
+part sums           signed 32, integer          saturates    exact
+shifted part x      signed 16                   saturates    rounding, below -60 dB at part rms 2^10
+AGC gain G          unsigned Q4.20, 2^-8 to 16  clamps       16-bit Gh used, 2^-12 relative step
+normalized n, I, Q  signed 16                   saturates    rounding, below -70 dB at rms 2^11
+error e             signed 16                   saturates    rounding, 1 LSB against a noise rms
+                                                             of 35 (60 dB-Hz) to 250 (48.3 dB-Hz)
+V1, V2, Y           signed Q32.32               saturates    2^-32 LSB, none in practice
+sweep S             signed Q32.8                saturates    2^-8 LSB per update
+Doppler D           signed 32, NCO units        saturates    floor, 0.0776 Hz, absorbed by V1
+C, P                signed/unsigned 48          saturates    exact
+X, Y                signed 50                   saturates    exact
+==================  ==========================  ===========  ======================================
+
+The error e carries at least 35 LSB of noise at every C/N0 of interest, so
+its rounding adds below 0.01 % to the phase-noise variance. The floor of the
+Doppler word is a frequency error below 0.08 Hz, which V1 removes. The total
+quantization noise of the unit is therefore negligible against the 10 %
+jitter budget. The largest fixed-point effect is the coherent AGC gain error
+(17 % rms for a time constant of 946 updates at 48.3 dB-Hz), which moves BL by
+the same fraction. In CARRIER_TRACK the slow AGC reduces it to 6 %.
+
+Configuration
+-------------
+
+===================  ======  ==============================================
+Field                Bits    Meaning
+===================  ======  ==============================================
+``sweep_low``        32      lower sweep limit, signed Doppler LSB
+``sweep_high``       32      upper sweep limit, signed Doppler LSB
+``sweep_step``       24      sweep step per update, unsigned Q16.8
+``pull_k1``          16      pull-in proportional mantissa
+``pull_k1_shift``    6       its shift
+``pull_k2``          16      pull-in integral mantissa
+``pull_k2_shift``    6       its shift
+``track_k1``         16      track proportional mantissa
+``track_k1_shift``   6       its shift
+``track_k2``         16      track first integral mantissa
+``track_k2_shift``   6       its shift
+``track_k3``         16      track second integral mantissa
+``track_k3_shift``   6       its shift
+``arm_shift``        5       part sum shift to 16 bits
+``arm_ref``          16      noncoherent AGC level, 2^10 LSB² units
+``coh_ref``          16      coherent AGC level, 2^10 LSB² units
+``agc_fast_shift``   5       AGC shift below CARRIER_TRACK
+``agc_slow_shift``   5       AGC shift from CARRIER_TRACK on
+``prelock_len``      12      half-symbols per short dump, at least 1
+``verify_len``       16      half-symbols per long dump, at least 1
+``prelock_frac``     8       short threshold, 2^-8 units
+``lock_frac``        8       long threshold, 2^-8 units
+``falselock_frac``   8       false-lock tangent, Q2.6
+``skip_len``         16      updates with the loop open after a false lock
+``settle_len``       16      locked updates in track before settled
+===================  ======  ==============================================
+
+Status
+------
+
+===================  ======  ==============================================
+Field                Bits    Meaning
+===================  ======  ==============================================
+``doppler``          32      current Doppler word
+``lock_metric``      16      C/P of the last long dump, signed Q1.15
+``arm_gain``         16      AGC gain Gh, unsigned Q4.12
+``falselock_count``  8       false locks rejected, saturating
+===================  ======  ==============================================
+
+Settings at the design point
+----------------------------
+
+The design point is 216 ksym/s (Th = 2.3148 µs), 3.08 Mchip/s and BL = 500 Hz
+in track. The gains below give a pull-in BL of 1500 Hz (ζ = 0.707) at
+48.3 dB-Hz and a track BL of 500 Hz. They assume a baseband noise of about 256
+LSB rms per component and a shaped chip of about 64 rms, for which
+``arm_shift`` = 3 puts the part sums near 2^10 rms. Another level changes only
+``arm_shift`` (one step per 6 dB), and the AGC covers the rest. The first
+top-level test runs at 60 dB-Hz with a few kHz of Doppler and the sweep
+started near the signal. It keeps the loop gains and uses shorter dumps and
+higher thresholds, since the lock ratio in track is 0.70 there.
+
+===================  ==============  ===============  ============================
+Field                60 dB-Hz test   48.3 dB-Hz       Meaning of the value
+===================  ==============  ===============  ============================
+``sweep_low``        -51540          -773094          -4 kHz and -60 kHz
+``sweep_high``       51540           773094           +4 kHz and +60 kHz
+``sweep_step``       916             916              120 kHz/s
+``pull_k1``          60592           60592            g1 = 118.3
+``pull_k1_shift``    9               9
+``pull_k2``          35907           35907            g2 = 0.548
+``pull_k2_shift``    16              16
+``track_k1``         46342           46342            g1 = 45.26
+``track_k1_shift``   10              10
+``track_k2``         32089           32089            g2 = 0.0306
+``track_k2_shift``   20              20
+``track_k3``         44071           44071            g3 = 4.10e-5
+``track_k3_shift``   30              30
+``arm_shift``        3               3
+``arm_ref``          8192            8192             arm rms 2048
+``coh_ref``          1109            1109             η(48.3) x 8192
+``agc_fast_shift``   8               8                τ = 128 and 946 updates
+``agc_slow_shift``   11              11               τ = 7566 updates
+``prelock_len``      256             1024             0.59 ms and 2.4 ms
+``verify_len``       1024            8192             2.4 ms and 19 ms
+``prelock_frac``     77              18               0.30 and 0.070
+``lock_frac``        77              13               0.30 and 0.051
+``falselock_frac``   64              64               45°
+``skip_len``         7200            7200             2.0 kHz of sweep
+``settle_len``       2048            4096             4.7 ms and 9.5 ms
+===================  ==============  ===============  ============================
+
+At 48.3 dB-Hz the short dump has a false-alarm probability of 1.2 % and a
+detection probability of 90 % per dump while the loop holds the signal. The
+long dump rejects noise at 4.5 standard deviations and passes a true lock at
+5.6. Other symbol rates use the same equations with the Th of that rate, and with
+``coh_ref`` recomputed from η(48.3 dB-Hz) at that Th.
+
+Verification
+------------
+
+Assertions
+~~~~~~~~~~
+
+The checker ``apd_carrier_checker`` is bound into every instance of
+``apd_carrier``. It asserts that:
+
+- the sweep steps only in CARRIER_SWEEP, and never while preliminary lock or
+  lock is asserted,
+- the Doppler word changes only after a loop update or in a state below
+  CARRIER_SWEEP, and is zero there,
+- every sweep step is followed by a Doppler load,
+- a prompt strobe follows every accepted replica sample by exactly 2 cycles,
+  never comes without one, and lasts one cycle,
+- no hsym strobe arrives while the update sequencer runs, and no update reaches
+  the lock detector while it evaluates a dump,
+- lock implies preliminary lock, settled implies lock, and settled is only
+  asserted from CARRIER_TRACK on,
+- every flag is clear after a cycle below CARRIER_SWEEP.
+
+Testbench
+~~~~~~~~~
+
+``dv/tb/carrier_smoke`` drives ``apd_carrier`` alone. A C++ model of the front
+end NCO closes the loop. It builds a despread Bi-phase-L baseband (random chips
+at 3.08 Mchip/s times a shaped replica of ±64, random data, Manchester halves),
+turns it by the received offset and Doppler rate minus the NCO phase, which
+integrates the Doppler word with a delay of 21 samples, and adds Gaussian noise
+of 256 LSB rms per component. The testbench also plays the supervisor and
+issues the hsym strobes 1 to 3 cycles after the prompt. Gains come from the
+equations above. Every expected value comes from the stimulus (the offset, the
+false point, the sweep rate) or from this document (the despreader arithmetic
+and the latencies).
+
+Every test checks the prompt value and timing of every sample, a zero Doppler
+word in CODE_PULLIN, and the latencies of the Doppler word and the lock flags.
+
+=============  ===================================================================  ===========================================
+Test           Case                                                                 Result
+=============  ===================================================================  ===========================================
+pullin_60      60 dB-Hz, 3 kHz, 500 Hz/s, first top-level settings                  locked, 2φ 3.5° rms, mean -0.1°, 0.3 Hz
+sweep_51       51.3 dB-Hz, 12 kHz, 500 Hz/s, sweep ±16 kHz, 48.3 dB-Hz settings     locked at 0.064 s, 2φ 12.0° rms, 0.6 Hz
+pullin_48      48.3 dB-Hz, 2.5 kHz, 500 Hz/s, 48.3 dB-Hz settings                   locked, 2φ 21.1° rms over 0.1 s, 0.2 Hz
+falselock_50k  50 ksym/s, 54.7 dB-Hz, offset 51 kHz (false point at 1 kHz)          7 false locks rejected at 996 to 1004 Hz,
+                                                                                    sweep resumed, never verified
+truelock_50k   50 ksym/s, 54.7 dB-Hz, 1 kHz                                         locked, no rejection, 2φ 5.5° rms
+reset_60       reset in track with a sample in the first cycle after it             outputs zero in reset, locked again
+reentry_60     return to CARRIER_SWEEP from track at 12 kHz                         Doppler continuous, prelock after 0.6 ms
+beatnote_54    open loop, 54.7 dB-Hz, the sweep passes 2.5 kHz twice                prelock at 2275 and 2597 Hz, both
+                                                                                    verifications failed, sweep resumed
+=============  ===================================================================  ===========================================
+
+Whether a beat note crosses the short threshold depends on the carrier phase
+as the sweep passes, so ``beatnote_54`` relies on its seed. The 2φ figures are
+measured against the stimulus phase after settling. They
+are not the jitter target of the specification, which is judged against the
+double-precision model on the same noise and has not been run.
+
+Timing estimate
+~~~~~~~~~~~~~~~
+
+The unit alone was synthesized with Yosys onto the ASAP7 RVT cells at the slow
+corner, and OpenROAD then repaired the fanout without placement. This gives
+about 22,000 cells (2,500 flops, 2,470 µm²) and a worst path of 2.38 ns
+against the 3.0 ns clock. Wire delay is not included.
+
+Not yet run
+~~~~~~~~~~~
+
+- jitter at 48.7 and 54.7 dB-Hz against the double-precision model, and a
+  closed-loop BL measurement,
+- a full pass across ±60 kHz at 48.3 dB-Hz,
+- synthesis and layout in the project flow,
+- the unit inside the top level.

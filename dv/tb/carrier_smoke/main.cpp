@@ -1,0 +1,698 @@
+#include <verilated.h>
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <initializer_list>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vapd_carrier.h"
+#include "check.h"
+#include "options.h"
+#include "rng.h"
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+constexpr double kClock = 1e9 / 3.0;
+constexpr int kSlot = 16;
+constexpr double kSampleRate = kClock / kSlot;
+constexpr double kDopplerLsb = kClock / 4294967296.0;
+constexpr int kFrontEndDelay = 21;  // samples, about 1 us
+constexpr double kNoiseRms = 256.0;
+constexpr int kShapedAmplitude = 64;
+constexpr double kArmRmsTarget = 1448.0;
+constexpr int kDopplerLatency = 28;  // cycles from the hsym strobe
+constexpr int kFlagLatency = 30;
+constexpr uint64_t kFoldWindow = 9600;  // samples, about 200 updates at 216 ksym/s
+
+enum RxState : uint8_t {
+  kCodePullin = 4,
+  kCarrierSweep = 5,
+  kCarrierVerify = 6,
+  kCarrierTrack = 7,
+  kSymbolSync = 8,
+};
+
+const char* state_name(int state) {
+  switch (state) {
+    case kCodePullin: return "CODE_PULLIN";
+    case kCarrierSweep: return "CARRIER_SWEEP";
+    case kCarrierVerify: return "CARRIER_VERIFY";
+    case kCarrierTrack: return "CARRIER_TRACK";
+    case kSymbolSync: return "SYMBOL_SYNC";
+    default: return "?";
+  }
+}
+
+struct Field {
+  int width;
+  uint64_t value;
+};
+
+// Packs struct fields, first field at the top, into a Verilator wide signal
+template <std::size_t Words>
+void pack(VlWide<Words>& wide, std::initializer_list<Field> fields) {
+  int total = 0;
+  for (const Field& field : fields) total += field.width;
+  for (std::size_t word = 0; word < Words; ++word) wide[word] = 0;
+  int top = total;
+  for (const Field& field : fields) {
+    const int low = top - field.width;
+    for (int bit = 0; bit < field.width; ++bit) {
+      if ((field.value >> bit) & 1U) wide[(low + bit) / 32] |= 1U << ((low + bit) % 32);
+    }
+    top = low;
+  }
+}
+
+double wrap_pi(double angle) { return angle - 2.0 * kPi * std::floor((angle + kPi) / (2.0 * kPi)); }
+
+struct Gain {
+  uint32_t mantissa;
+  uint32_t shift;
+};
+
+// Largest 16-bit mantissa for g = mantissa * 2^-shift
+Gain split_gain(double gain) {
+  if (gain <= 0.0) return {0, 0};
+  int shift = static_cast<int>(std::floor(std::log2(65535.0 / gain)));
+  if (shift < 0) shift = 0;
+  if (shift > 63) shift = 63;
+  double mantissa = std::round(gain * std::ldexp(1.0, shift));
+  if (mantissa > 65535.0) {
+    --shift;
+    mantissa = std::round(gain * std::ldexp(1.0, shift));
+  }
+  return {static_cast<uint32_t>(mantissa), static_cast<uint32_t>(shift)};
+}
+
+// STIMULUS AND LOOP SETTINGS
+struct Scenario {
+  std::string name;
+  double symbol_rate;
+  double chip_rate;
+  double cn0_db;
+  double offset_hz;
+  double rate_hz_s;
+  double phase_cycles;
+  double sweep_low_hz;
+  double sweep_high_hz;
+  double sweep_rate_hz_s;
+  double design_cn0_db;
+  double pull_bl;
+  double track_bl;
+  int prelock_len;
+  int verify_len;
+  double prelock_frac;
+  double lock_frac;
+  int skip_len;
+  int settle_len;
+  int pullin_hsyms;
+  double duration_s;
+  double measure_s;
+  double jitter_max_deg;
+  double frequency_tol_hz;
+  double reset_at_s;
+  double reentry_at_s;
+  double relock_max_s;
+  double fold_tol_hz;
+  bool open_loop;
+  double resume_window_s;
+  double mean_max_deg;
+  double capture_range_hz;
+};
+
+Scenario read_scenario(const apd::Plusargs& args) {
+  Scenario s;
+  s.name = args.text("case", "pullin");
+  s.symbol_rate = args.number("symbol_rate", 216e3);
+  s.chip_rate = args.number("chip_rate", 3.08e6);
+  s.cn0_db = args.number("cn0", 60.0);
+  s.offset_hz = args.number("offset", 3000.0);
+  s.rate_hz_s = args.number("rate", 0.0);
+  s.phase_cycles = args.number("phase", 0.3);
+  s.sweep_low_hz = args.number("sweep_low", -4000.0);
+  s.sweep_high_hz = args.number("sweep_high", 4000.0);
+  s.sweep_rate_hz_s = args.number("sweep_rate", 120e3);
+  s.design_cn0_db = args.number("design_cn0", 48.3);
+  s.pull_bl = args.number("pull_bl", 1500.0);
+  s.track_bl = args.number("track_bl", 500.0);
+  s.prelock_len = static_cast<int>(args.integer("prelock_len", 256));
+  s.verify_len = static_cast<int>(args.integer("verify_len", 1024));
+  s.prelock_frac = args.number("prelock_frac", 0.30);
+  s.lock_frac = args.number("lock_frac", 0.30);
+  s.skip_len = static_cast<int>(args.integer("skip_len", 7200));
+  s.settle_len = static_cast<int>(args.integer("settle_len", 2048));
+  s.pullin_hsyms = static_cast<int>(args.integer("pullin_hsyms", 2000));
+  s.duration_s = args.number("duration", 0.1);
+  s.measure_s = args.number("measure", 0.02);
+  s.jitter_max_deg = args.number("jitter_max", 8.0);
+  s.frequency_tol_hz = args.number("frequency_tol", 5.0);
+  s.mean_max_deg = args.number("mean_max", 3.0);
+  s.reset_at_s = args.number("reset_at", 0.0);
+  s.reentry_at_s = args.number("reentry_at", 0.0);
+  s.relock_max_s = args.number("relock_max", 0.01);
+  s.fold_tol_hz = args.number("fold_tol", 800.0);
+  s.open_loop = args.has("open_loop");
+  s.resume_window_s = args.number("resume_window", 0.004);
+  s.capture_range_hz = args.number("capture_range", 3000.0);
+  return s;
+}
+
+// Configuration from the loop equations of the design document
+void configure(Vapd_carrier& top, const Scenario& s) {
+  const double half_symbol = 1.0 / (2.0 * s.symbol_rate);
+  const double design_snr = 2.0 * std::pow(10.0, s.design_cn0_db / 10.0) * half_symbol;
+  const double coh_ref = std::round(8192.0 * design_snr / (design_snr + 2.0));
+  const double g0 = coh_ref / 16.0 * 2.0 * kPi * half_symbol * kDopplerLsb;
+
+  const double zeta = 0.7071;
+  const double loop_scale = s.open_loop ? 0.0 : 1.0;
+  const double omega = 2.0 * s.pull_bl / (zeta + 1.0 / (4.0 * zeta));
+  const Gain pull1 = split_gain(loop_scale * 2.0 * zeta * omega * half_symbol / g0);
+  const Gain pull2 = split_gain(loop_scale * std::pow(omega * half_symbol, 2) / g0);
+
+  const double w = s.track_bl / 0.7845 * half_symbol;
+  const Gain track1 = split_gain(loop_scale * 2.4 * w / g0);
+  const Gain track2 = split_gain(loop_scale * 1.1 * w * w / g0);
+  const Gain track3 = split_gain(loop_scale * w * w * w / g0);
+
+  const double part_samples = kSampleRate * half_symbol / 2.0;
+  const double part_rms = kNoiseRms * kShapedAmplitude / 8.0 * std::sqrt(part_samples);
+  const int arm_shift = std::max(0, static_cast<int>(std::lround(std::log2(part_rms / kArmRmsTarget))));
+  const uint32_t sweep_step =
+      static_cast<uint32_t>(std::lround(s.sweep_rate_hz_s * half_symbol / kDopplerLsb * 256.0));
+  const auto word = [](double hz) { return static_cast<uint64_t>(static_cast<uint32_t>(
+                                        static_cast<int32_t>(std::lround(hz / kDopplerLsb)))); };
+  const auto fraction = [](double value) { return static_cast<uint64_t>(std::lround(value * 256.0)); };
+
+  pack(top.hostif_carrier_cfg,
+       {{32, word(s.sweep_low_hz)}, {32, word(s.sweep_high_hz)}, {24, sweep_step},
+        {16, pull1.mantissa},       {6, pull1.shift},             {16, pull2.mantissa},
+        {6, pull2.shift},           {16, track1.mantissa},        {6, track1.shift},
+        {16, track2.mantissa},      {6, track2.shift},            {16, track3.mantissa},
+        {6, track3.shift},          {5, static_cast<uint64_t>(arm_shift)},
+        {16, 8192},                 {16, static_cast<uint64_t>(coh_ref)},
+        {5, 8},                     {5, 11},
+        {12, static_cast<uint64_t>(s.prelock_len)},  {16, static_cast<uint64_t>(s.verify_len)},
+        {8, fraction(s.prelock_frac)},               {8, fraction(s.lock_frac)},
+        {8, 64},                    {16, static_cast<uint64_t>(s.skip_len)},
+        {16, static_cast<uint64_t>(s.settle_len)}});
+
+  apd::Report::get().note(
+      "config: coh_ref %.0f pull %u/%u %u/%u track %u/%u %u/%u %u/%u arm_shift %d step %u",
+      coh_ref, pull1.mantissa, pull1.shift, pull2.mantissa, pull2.shift, track1.mantissa,
+      track1.shift, track2.mantissa, track2.shift, track3.mantissa, track3.shift, arm_shift,
+      sweep_step);
+}
+
+// Despread signal, the front-end NCO and the AGC-free baseband
+class Baseband {
+ public:
+  Baseband(const Scenario& s, uint64_t seed)
+      : s_(s), rng_(seed, "carrier_smoke"),
+        amplitude_(kNoiseRms * std::sqrt(2.0 * std::pow(10.0, s.cn0_db / 10.0) / kSampleRate)),
+        delay_(kFrontEndDelay, 0) {}
+
+  struct Sample {
+    int re;
+    int im;
+    int shaped;
+    bool ends_half_symbol;
+    bool second_half;
+    double phase_error;  // 2φ, radians
+    double true_frequency;
+  };
+
+  Sample next(int32_t doppler) {
+    const double t = static_cast<double>(index_) / kSampleRate;
+    const int64_t chip = static_cast<int64_t>(std::floor(t * s_.chip_rate));
+    if (chip != chip_index_) {
+      chip_index_ = chip;
+      chip_value_ = rng_.bit() ? -1 : 1;
+    }
+    const int64_t half = static_cast<int64_t>(std::floor(t * 2.0 * s_.symbol_rate));
+    if (half / 2 != symbol_index_) {
+      symbol_index_ = half / 2;
+      data_ = rng_.bit() ? -1 : 1;
+    }
+    const int manchester = (half % 2 == 0) ? data_ : -data_;
+    const double t_next = static_cast<double>(index_ + 1) / kSampleRate;
+    const int64_t half_next = static_cast<int64_t>(std::floor(t_next * 2.0 * s_.symbol_rate));
+
+    const double true_cycles = s_.offset_hz * t + 0.5 * s_.rate_hz_s * t * t + s_.phase_cycles;
+    const double error = 2.0 * kPi * (true_cycles - nco_cycles_);
+    const double level = amplitude_ * chip_value_ * manchester;
+    const auto quantize = [](double value) {
+      const long rounded = std::lround(value);
+      return static_cast<int>(std::max(-2048L, std::min(2047L, rounded)));
+    };
+
+    Sample out;
+    out.re = quantize(level * std::cos(error) + kNoiseRms * rng_.normal());
+    out.im = quantize(level * std::sin(error) + kNoiseRms * rng_.normal());
+    out.shaped = chip_value_ * kShapedAmplitude;
+    out.ends_half_symbol = half_next != half;
+    out.second_half = (half % 2) != 0;
+    out.phase_error = wrap_pi(2.0 * error);
+    out.true_frequency = s_.offset_hz + s_.rate_hz_s * t;
+
+    // The NCO advances by the Doppler word of about 1 us ago on every clk
+    delay_.push_back(doppler);
+    const int32_t applied = delay_.front();
+    delay_.pop_front();
+    nco_cycles_ += static_cast<double>(applied) * kSlot / 4294967296.0;
+    ++index_;
+    return out;
+  }
+
+ private:
+  const Scenario& s_;
+  apd::Rng rng_;
+  double amplitude_;
+  std::deque<int32_t> delay_;
+  uint64_t index_ = 0;
+  int64_t chip_index_ = -1;
+  int64_t symbol_index_ = -1;
+  int chip_value_ = 1;
+  int data_ = 1;
+  double nco_cycles_ = 0.0;
+};
+
+uint64_t pack_replica(const Baseband::Sample& sample) {
+  uint64_t word = 0;
+  word |= 1ULL << 59;
+  word |= static_cast<uint64_t>(sample.re & 0xfff) << 47;
+  word |= static_cast<uint64_t>(sample.im & 0xfff) << 35;
+  word |= static_cast<uint64_t>(sample.shaped & 0xff) << 24;
+  return word;
+}
+
+int expected_prompt(int value, int shaped) {
+  const int scaled = (value * shaped + 4) >> 3;
+  return std::min(scaled, 32767);
+}
+
+struct Rejection {
+  double time;
+  double nco_hz;
+  int direction;  // sweep direction before the stop, known only with the loop open
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  apd::Plusargs args(argc, argv);
+  apd::Report& report = apd::Report::get();
+  const Scenario s = read_scenario(args);
+  const uint64_t seed = static_cast<uint64_t>(args.integer("seed", 1));
+
+  auto top = std::make_unique<Vapd_carrier>(context.get());
+  configure(*top, s);
+  Baseband baseband(s, seed);
+  apd::Rng timing_rng(seed, "hsym_delay");
+
+  const uint64_t total_samples = static_cast<uint64_t>(s.duration_s * kSampleRate);
+  // The run length is the cycle watchdog of a test that waits for tracking
+  apd::Watchdog watchdog(total_samples * kSlot);
+  bool measurement_done = false;
+  report.note("case %s: %.0f sym/s, %.1f dB-Hz, offset %.1f Hz, rate %.1f Hz/s, %.3f s",
+              s.name.c_str(), s.symbol_rate, s.cn0_db, s.offset_hz, s.rate_hz_s, s.duration_s);
+
+  // RESET
+  top->rst_n = 0;
+  top->clk = 0;
+  top->codegen_carrier_replica = 0;
+  top->symsync_carrier_hsym = 0;
+  top->supervisor_carrier_ctrl = static_cast<uint8_t>(kCodePullin << 3);
+  for (int cycle = 0; cycle < 4; ++cycle) {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+  }
+  top->rst_n = 1;
+
+  int state = kCodePullin;
+  bool entry = true;
+  uint64_t cycle = 0;
+  uint64_t pullin_hsyms = 0;
+  uint64_t prompt_count = 0;
+  uint64_t prompt_errors = 0;
+  uint64_t samples_in = 0;
+  bool doppler_nonzero_early = false;
+  bool prelock_seen = false;
+  bool lock_seen = false;
+  bool settled_seen = false;
+  int prelock_rises = 0;
+  int lock_losses = 0;
+  double prelock_time = -1.0, lock_time = -1.0, settled_time = -1.0;
+  double settled_start = -1.0;
+  bool last_prelock = false, last_lock = false;
+  int last_falselocks = 0;
+  std::vector<Rejection> rejections;
+  std::vector<Rejection> failures;
+  std::vector<double> doppler_after_reject;
+
+  double sweep_reach_hz = 0.0;
+  bool reset_pending = false;
+  bool reset_done = false;
+  bool outputs_quiet_in_reset = true;
+  bool reentry_done = false;
+  double reentry_time = 0.0;
+  std::deque<double> recent_doppler;
+  double before_mean = 0.0;
+  double after_sum = 0.0;
+  uint64_t after_count = 0;
+  int32_t disturbance_doppler = 0;
+  double reacquire_excursion_hz = 0.0;
+  uint64_t hsym_cycle = 0;
+  int32_t last_doppler = 0;
+  int32_t last_sweep_doppler = 0;
+  int sweep_direction = 1;
+  int direction_at_prelock = 1;
+  const double resume_window =
+      s.name == "falselock" ? s.skip_len / (2.0 * s.symbol_rate) : s.resume_window_s;
+  uint64_t latency_errors = 0;
+  uint64_t doppler_updates = 0;
+  uint64_t flag_changes = 0;
+  double verify_sum = 0.0;
+  uint64_t verify_count = 0;
+  double phase_sum = 0.0, phase_square = 0.0, frequency_error_sum = 0.0;
+  uint64_t measured = 0;
+
+  // After a reset or a carrier loss the acquisition is judged again from the start
+  const auto start_over = [&](int32_t doppler_before) {
+    prelock_seen = lock_seen = settled_seen = false;
+    prelock_time = lock_time = settled_time = settled_start = -1.0;
+    lock_losses = 0;
+    last_prelock = last_lock = false;
+    sweep_reach_hz = 0.0;
+    disturbance_doppler = doppler_before;
+    reacquire_excursion_hz = 0.0;
+    phase_sum = phase_square = frequency_error_sum = 0.0;
+    measured = 0;
+  };
+
+  for (uint64_t sample_index = 0; sample_index < total_samples; ++sample_index) {
+    const int32_t doppler = static_cast<int32_t>(top->carrier_chain_doppler);
+    const Baseband::Sample sample = baseband.next(doppler);
+    const int hsym_delay = 1 + static_cast<int>(timing_rng.below(3));
+    const double now = static_cast<double>(sample_index) / kSampleRate;
+
+    if (!reset_done && s.reset_at_s > 0.0 && now >= s.reset_at_s && state >= kCarrierTrack) {
+      reset_pending = true;
+    }
+
+    for (int slot_cycle = 0; slot_cycle < kSlot; ++slot_cycle) {
+      // Chain reset in mid-traffic, released just before the next sample arrives
+      const bool in_reset = reset_pending && slot_cycle >= kSlot - 3;
+      top->rst_n = in_reset ? 0 : 1;
+      top->codegen_carrier_replica = slot_cycle == 0 ? pack_replica(sample) : 0;
+      const bool hsym = sample.ends_half_symbol && slot_cycle == 2 + hsym_delay;
+      top->symsync_carrier_hsym = hsym ? static_cast<uint8_t>(2 | (sample.second_half ? 1 : 0)) : 0;
+      top->supervisor_carrier_ctrl = static_cast<uint8_t>((state << 3) | (entry ? 4 : 0));
+      entry = false;
+      if (hsym && state == kCodePullin) ++pullin_hsyms;
+
+      // Inputs change on the falling edge, so the assertions sample them at the next rising edge
+      top->clk = 0;
+      top->eval();
+      context->timeInc(1);
+      top->clk = 1;
+      top->eval();
+      context->timeInc(1);
+      ++cycle;
+      if (slot_cycle == 0) ++samples_in;
+      if (hsym) hsym_cycle = cycle;
+
+      if (in_reset) {
+        const bool quiet = top->carrier_chain_doppler == 0 && top->carrier_chain_prompt == 0 &&
+                           !top->carrier_supervisor_prelock && !top->carrier_supervisor_lock &&
+                           !top->carrier_supervisor_settled;
+        if (!quiet) outputs_quiet_in_reset = false;
+        if (slot_cycle == kSlot - 1) {
+          report.note("%.4f s: reset in %s, restart in CODE_PULLIN", now, state_name(state));
+          reset_pending = false;
+          reset_done = true;
+          state = kCodePullin;
+          entry = true;
+          pullin_hsyms = 0;
+          start_over(0);
+        }
+        continue;
+      }
+
+      // Prompt against the despreader arithmetic
+      const uint64_t prompt = top->carrier_chain_prompt;
+      if ((prompt >> 32) & 1U) {
+        ++prompt_count;
+        const int re = static_cast<int16_t>((prompt >> 16) & 0xffff);
+        const int im = static_cast<int16_t>(prompt & 0xffff);
+        if (slot_cycle != 1 || re != expected_prompt(sample.re, sample.shaped) ||
+            im != expected_prompt(sample.im, sample.shaped)) {
+          if (prompt_errors++ < 5) {
+            report.fail("prompt at slot cycle %d: got %d %d, expected %d %d at cycle 1", slot_cycle,
+                        re, im, expected_prompt(sample.re, sample.shaped),
+                        expected_prompt(sample.im, sample.shaped));
+          }
+        }
+      }
+
+      // Supervisor model
+      const bool prelock = top->carrier_supervisor_prelock;
+      const bool lock = top->carrier_supervisor_lock;
+      const bool settled = top->carrier_supervisor_settled;
+      const int32_t doppler_now = static_cast<int32_t>(top->carrier_chain_doppler);
+      if (state == kCodePullin && doppler_now != 0) doppler_nonzero_early = true;
+
+      // Update latencies, counted from the cycle of the hsym strobe
+      if (doppler_now != last_doppler && state >= kCarrierSweep) {
+        if (cycle - hsym_cycle + 1 != kDopplerLatency && latency_errors++ < 5) {
+          report.fail("Doppler word changed %llu cycles after hsym, expected %d",
+                      static_cast<unsigned long long>(cycle - hsym_cycle + 1), kDopplerLatency);
+        }
+        ++doppler_updates;
+      }
+      last_doppler = doppler_now;
+      if (prelock != last_prelock || lock != last_lock) {
+        if (cycle - hsym_cycle + 1 != kFlagLatency && latency_errors++ < 5) {
+          report.fail("lock flags changed %llu cycles after hsym, expected %d",
+                      static_cast<unsigned long long>(cycle - hsym_cycle + 1), kFlagLatency);
+        }
+        ++flag_changes;
+      }
+
+      // With the loop open the Doppler word is the sweep register itself
+      if (state == kCarrierSweep && !prelock && doppler_now != last_sweep_doppler) {
+        sweep_direction = doppler_now > last_sweep_doppler ? 1 : -1;
+        last_sweep_doppler = doppler_now;
+      }
+      if (prelock && !last_prelock) direction_at_prelock = sweep_direction;
+      if (state == kCarrierSweep && !prelock_seen) {
+        sweep_reach_hz = std::max(sweep_reach_hz, std::fabs(doppler_now * kDopplerLsb));
+      }
+      if (prelock && !last_prelock) {
+        ++prelock_rises;
+        if (!prelock_seen) prelock_time = now;
+        prelock_seen = true;
+      }
+      if (!prelock && last_prelock && !lock) {
+        const double verify_mean = verify_count ? verify_sum / verify_count : 0.0;
+        failures.push_back({now, verify_mean, direction_at_prelock});
+        report.note("verification failed at %.4f s, mean NCO in verify %.1f Hz", now, verify_mean);
+      }
+      if (lock && !last_lock && !lock_seen) {
+        lock_seen = true;
+        lock_time = now;
+      }
+      if (!lock && last_lock) ++lock_losses;
+      last_prelock = prelock;
+      last_lock = lock;
+
+      const int falselocks = static_cast<int>(top->carrier_hostif_status[0] & 0xff);
+      if (state == kCarrierVerify) {
+        verify_sum += doppler_now * kDopplerLsb;
+        ++verify_count;
+      }
+      if (falselocks != last_falselocks) {
+        const double verify_mean = verify_count ? verify_sum / verify_count : 0.0;
+        rejections.push_back({now, verify_mean, direction_at_prelock});
+        report.note("false lock rejected at %.4f s, mean NCO in verify %.1f Hz", now, verify_mean);
+        last_falselocks = falselocks;
+      }
+
+      if (reentry_done && !settled_seen) {
+        reacquire_excursion_hz = std::max(
+            reacquire_excursion_hz, std::fabs((doppler_now - disturbance_doppler) * kDopplerLsb));
+      }
+
+      int next_state = state;
+      if (!reentry_done && s.reentry_at_s > 0.0 && now >= s.reentry_at_s &&
+          state >= kCarrierTrack) {
+        next_state = kCarrierSweep;
+        reentry_done = true;
+        reentry_time = now;
+        before_mean = 0.0;
+        for (double value : recent_doppler) before_mean += value;
+        before_mean /= std::max<std::size_t>(1, recent_doppler.size());
+        start_over(doppler_now);
+      } else if (state == kCodePullin && pullin_hsyms >= static_cast<uint64_t>(s.pullin_hsyms)) {
+        next_state = kCarrierSweep;
+      } else if (state == kCarrierSweep && prelock) {
+        next_state = kCarrierVerify;
+      } else if (state == kCarrierVerify && lock) {
+        next_state = kCarrierTrack;
+      } else if (state == kCarrierVerify && !prelock) {
+        next_state = kCarrierSweep;
+      } else if (state == kCarrierTrack && settled) {
+        next_state = kSymbolSync;
+        if (!settled_seen) {
+          settled_seen = true;
+          settled_time = now;
+          settled_start = now + 0.002;
+        }
+      }
+      if (next_state != state) {
+        report.note("%.4f s: %s -> %s, NCO at %.1f Hz", now, state_name(state),
+                    state_name(next_state), doppler_now * kDopplerLsb);
+        state = next_state;
+        entry = true;
+        verify_sum = 0.0;
+        verify_count = 0;
+      }
+    }
+
+    // Doppler averages on both sides of a carrier loss
+    if (!reentry_done) {
+      recent_doppler.push_back(doppler * kDopplerLsb);
+      if (recent_doppler.size() > kFoldWindow) recent_doppler.pop_front();
+    } else if (after_count < kFoldWindow) {
+      after_sum += doppler * kDopplerLsb;
+      ++after_count;
+    }
+
+    // Tracking error against the stimulus
+    if (settled_start >= 0.0 && now >= settled_start && now < settled_start + s.measure_s) {
+      phase_sum += sample.phase_error;
+      phase_square += sample.phase_error * sample.phase_error;
+      frequency_error_sum += doppler * kDopplerLsb - sample.true_frequency;
+      ++measured;
+    }
+    // Two points after the first failed verification, where the loop is open and only the sweep moves
+    if (!failures.empty() && doppler_after_reject.size() < 2) {
+      const double mark = doppler_after_reject.empty() ? 0.1 : 0.6;
+      if (now >= failures.front().time + mark * resume_window) {
+        doppler_after_reject.push_back(doppler * kDopplerLsb);
+      }
+    }
+    const bool disturbances_done =
+        (s.reset_at_s <= 0.0 || reset_done) && (s.reentry_at_s <= 0.0 || reentry_done);
+    if (s.name != "falselock" && disturbances_done && settled_start >= 0.0 &&
+        now >= settled_start + s.measure_s) {
+      measurement_done = true;
+      break;
+    }
+  }
+  if (s.name == "pullin" && !measurement_done && watchdog.expired(cycle)) {
+    report.fail("watchdog: tracking not measured within %llu cycles",
+                static_cast<unsigned long long>(watchdog.limit()));
+  }
+
+  // CHECKS
+  report.note("%llu samples, %llu cycles, %llu prompts, prelock %.4f s, lock %.4f s, settled %.4f s",
+              static_cast<unsigned long long>(samples_in), static_cast<unsigned long long>(cycle),
+              static_cast<unsigned long long>(prompt_count), prelock_time, lock_time, settled_time);
+  CHECK(prompt_count > 0 && prompt_errors == 0, "every prompt matches the despreader arithmetic");
+  CHECK(!doppler_nonzero_early, "Doppler word is zero in CODE_PULLIN");
+  CHECK(doppler_updates > 0 && flag_changes > 0 && latency_errors == 0,
+        "%llu Doppler updates and %llu flag changes at their documented latency",
+        static_cast<unsigned long long>(doppler_updates),
+        static_cast<unsigned long long>(flag_changes));
+
+  if (s.name == "falselock" || s.name == "beatnote") {
+    CHECK(!failures.empty(), "verification failed (%zu times)", failures.size());
+    if (doppler_after_reject.size() == 2) {
+      const double moved = doppler_after_reject[1] - doppler_after_reject[0];
+      // With the loop closed the false point is met on the first pass, which goes upwards
+      const int direction = s.open_loop ? failures[0].direction : 1;
+      const double expected = direction * s.sweep_rate_hz_s * 0.5 * resume_window;
+      CHECK(std::fabs(moved - expected) < 0.1 * std::fabs(expected),
+            "sweep resumed in its direction after the failure, moved %.1f Hz, expected %.1f Hz",
+            moved, expected);
+    } else {
+      report.fail("no sweep samples after the first failed verification");
+    }
+  }
+  if (s.name == "falselock") {
+    const double false_point = s.offset_hz - s.symbol_rate;
+    CHECK(prelock_rises >= 1, "preliminary lock at the false point (%d seen)", prelock_rises);
+    CHECK(!lock_seen, "false lock %.0f Hz off is never verified", s.symbol_rate);
+    CHECK(!rejections.empty(), "false-lock check rejected the lock (%zu rejections)",
+          rejections.size());
+    for (const Rejection& rejection : rejections) {
+      CHECK(std::fabs(rejection.nco_hz - false_point) < 100.0,
+            "rejected lock at %.1f Hz is the false point %.1f Hz", rejection.nco_hz, false_point);
+    }
+  } else if (s.name == "beatnote") {
+    CHECK(prelock_rises >= 1, "beat note crossed the short threshold (%d prelocks)", prelock_rises);
+    CHECK(!lock_seen, "beat note never verified");
+    CHECK(rejections.empty(), "beat note fails the ratio test, not the false-lock check");
+    // Noise alone also crosses the short threshold now and then, and must fail in the same way
+    int near_signal = 0;
+    for (const Rejection& failure : failures) {
+      if (std::fabs(failure.nco_hz - s.offset_hz) < 600.0) ++near_signal;
+    }
+    CHECK(near_signal > 0, "%d of %zu failed verifications stopped within 600 Hz of the signal",
+          near_signal, failures.size());
+  } else {
+    if (s.reset_at_s > 0.0) {
+      CHECK(reset_done && outputs_quiet_in_reset, "reset in track taken, every output zero in reset");
+    }
+    if (s.reentry_at_s > 0.0) {
+      // The fold keeps the sweep at the last Doppler, so the search restarts there
+      const double relock = prelock_time - reentry_time;
+      report.note("re-acquisition: prelock %.4f s after the carrier loss, Doppler excursion %.1f Hz",
+                  relock, reacquire_excursion_hz);
+      CHECK(reentry_done && prelock_seen && relock < s.relock_max_s,
+            "re-acquired within %.3f s of the carrier loss (prelock after %.4f s)", s.relock_max_s,
+            relock);
+      CHECK(after_count == kFoldWindow &&
+                std::fabs(after_sum / kFoldWindow - before_mean) < s.fold_tol_hz,
+            "Doppler continuous across the fold, mean %.1f Hz before and %.1f Hz after",
+            before_mean, after_count ? after_sum / after_count : 0.0);
+    }
+    CHECK(prelock_seen, "preliminary lock asserted");
+    CHECK(sweep_reach_hz > std::fabs(s.offset_hz) - s.capture_range_hz,
+          "sweep carried the NCO to %.1f Hz, within %.0f Hz of the offset before the first prelock",
+          sweep_reach_hz, s.capture_range_hz);
+    CHECK(lock_seen, "lock verified");
+    CHECK(settled_seen, "tracking settled");
+    CHECK(rejections.empty(), "no false-lock rejection of the true signal (%zu)", rejections.size());
+    CHECK(lock_losses == 0, "lock held after verification (%d losses)", lock_losses);
+    CHECK(measured > 0, "tracking window measured");
+    if (measured > 0) {
+      const double mean = phase_sum / measured;
+      const double rms = std::sqrt(phase_square / measured);
+      const double frequency_error = frequency_error_sum / measured;
+      report.note("track: 2phi mean %.2f deg, rms %.2f deg, NCO frequency error %.3f Hz",
+                  mean * 180.0 / kPi, rms * 180.0 / kPi, frequency_error);
+      CHECK(rms * 180.0 / kPi < s.jitter_max_deg, "2phi rms %.2f deg below %.1f deg",
+            rms * 180.0 / kPi, s.jitter_max_deg);
+      CHECK(std::fabs(mean * 180.0 / kPi) < s.mean_max_deg, "2phi mean %.2f deg within %.1f deg",
+            mean * 180.0 / kPi, s.mean_max_deg);
+      CHECK(std::fabs(frequency_error) < s.frequency_tol_hz,
+            "NCO frequency within %.1f Hz of the offset (error %.3f Hz)", s.frequency_tol_hz,
+            frequency_error);
+    }
+  }
+
+  top->final();
+  return report.finish();
+}
