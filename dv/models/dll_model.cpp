@@ -1,0 +1,170 @@
+#include "dll_model.h"
+
+#include <cstdlib>
+
+#include "fixed_point.h"
+
+namespace apd {
+
+namespace {
+
+constexpr int kIdle = 0, kPnVerify = 3, kCarrierVerify = 6;
+constexpr uint64_t kCloseDelay = 8;     // cycle u + 8
+constexpr uint64_t kOutputDelay = 100;  // end of cycle u + 100, seen in u + 101
+
+int64_t floor_divide(int64_t value, int shift) { return shift_floor(value, shift); }
+
+}  // namespace
+
+DllMode dll_mode_of_state(int state) {
+  if (state >= kIdle && state <= kPnVerify) return DllMode::off;
+  if (state <= kCarrierVerify) return DllMode::pull;
+  return DllMode::track;
+}
+
+int32_t dll_discriminator(uint64_t early_power, uint64_t late_power) {
+  const uint64_t sum = early_power + late_power;
+  if (sum == 0) return 0;
+  const int64_t difference = static_cast<int64_t>(early_power) - static_cast<int64_t>(late_power);
+  const uint64_t magnitude = static_cast<uint64_t>(difference < 0 ? -difference : difference);
+  int zeros = 0;
+  while (zeros < 41 && !((sum << zeros) >> 40 & 1)) ++zeros;
+  const uint64_t mask41 = (uint64_t(1) << 41) - 1;
+  const uint64_t divisor = ((sum << zeros) & mask41) >> 24;
+  const uint64_t dividend = ((magnitude << zeros) & mask41) >> 24;
+  uint64_t quotient = (dividend << 15) / divisor;
+  if (quotient > 32767) quotient = 32767;
+  return difference < 0 ? -static_cast<int32_t>(quotient) : static_cast<int32_t>(quotient);
+}
+
+void DllModel::clear() {
+  early_re_ = early_im_ = late_re_ = late_im_ = 0;
+  piece_samples_ = 0;
+  early_power_ = late_power_ = 0;
+  close_pending_ = false;
+  busy_ = false;
+  integrator_ = 0;
+  smoothed_ = 0;
+  settle_count_ = 0;
+  engaged_ = false;
+  doppler_ref_ = 0;
+  aid_state_ = 0;
+  loop_ = aid_ = status_integrator_ = 0;
+  status_discriminator_ = 0;
+  settled_ = false;
+}
+
+void DllModel::close_piece() {
+  auto requantize = [this](int64_t x) {
+    const int64_t y = shift_floor(x, static_cast<int>(config_.corr_shift));
+    return y < -32768 ? -32768 : (y > 32767 ? 32767 : y);
+  };
+  const int64_t early_re = requantize(early_re_), early_im = requantize(early_im_);
+  const int64_t late_re = requantize(late_re_), late_im = requantize(late_im_);
+  const uint64_t limit = unsigned_max(40);
+  early_power_ += static_cast<uint64_t>(early_re * early_re + early_im * early_im);
+  late_power_ += static_cast<uint64_t>(late_re * late_re + late_im * late_im);
+  if (early_power_ > limit) early_power_ = limit;
+  if (late_power_ > limit) late_power_ = limit;
+  early_re_ = early_im_ = late_re_ = late_im_ = 0;
+  piece_samples_ = 0;
+  ++pieces_;
+}
+
+void DllModel::update(DllMode mode, int32_t doppler, uint64_t early_power, uint64_t late_power) {
+  const int32_t d = dll_discriminator(early_power, late_power);
+  const bool track = mode == DllMode::track;
+  const int kp = static_cast<int>(track ? config_.track_kp_shift : config_.pull_kp_shift);
+  const int ki = static_cast<int>(track ? config_.track_ki_shift : config_.pull_ki_shift);
+
+  // Aiding and fold
+  int64_t fold = 0;
+  if (track) {
+    if (!engaged_) {
+      engaged_ = true;
+      doppler_ref_ = doppler;
+      aid_state_ = 0;
+    } else {
+      const int64_t difference = static_cast<int64_t>(doppler) - doppler_ref_;
+      aid_state_ = saturate_signed(floor_divide(static_cast<int64_t>(config_.aid_ratio) * difference, 8), 36);
+    }
+  } else if (engaged_) {
+    fold = aid_state_ * 4096;
+    aid_state_ = 0;
+    engaged_ = false;
+  }
+
+  // Loop filter
+  integrator_ = saturate_signed(integrator_ + fold + (static_cast<int64_t>(d) << ki), 48);
+  const int64_t loop = saturate_signed(floor_divide(integrator_ + (static_cast<int64_t>(d) << kp), 12), 36);
+
+  // Settle detector
+  smoothed_ = smoothed_ + d - floor_divide(smoothed_, 6);
+  const int64_t level = floor_divide(smoothed_, 6);
+  const bool quiet = std::llabs(level) < static_cast<int64_t>(config_.settle_thresh);
+  settle_count_ = quiet ? (settle_count_ < 255 ? settle_count_ + 1 : 255) : 0;
+
+  next_loop_ = loop;
+  next_aid_ = aid_state_;
+  next_integrator_ = integrator_ >> 12;
+  next_discriminator_ = d;
+  next_settled_ = settle_count_ >= config_.settle_len;
+  ++updates_;
+}
+
+void DllModel::edge(const DllInputs &in) {
+  const uint64_t k = edge_++;
+  const DllMode mode = dll_mode_of_state(in.state);
+
+  if (mode == DllMode::off) {
+    clear();
+    return;
+  }
+
+  // Output edges of a running update, the settle flag one edge after the rest
+  if (busy_ && k == output_edge_) {
+    loop_ = next_loop_;
+    aid_ = next_aid_;
+    status_integrator_ = next_integrator_;
+    status_discriminator_ = next_discriminator_;
+  }
+  if (busy_ && k == output_edge_ + 1) {
+    settled_ = next_settled_;
+    busy_ = false;
+  }
+
+  // Close of a half-symbol
+  if (close_pending_ && k == close_edge_) {
+    close_pending_ = false;
+    const uint64_t early_power = early_power_, late_power = late_power_;
+    early_power_ = late_power_ = 0;
+    if (!busy_) {
+      busy_ = true;
+      output_edge_ = k + (kOutputDelay - kCloseDelay);
+      update(mode, in.doppler, early_power, late_power);
+    }
+  }
+
+  // Correlation
+  if (in.valid && !in.slewing) {
+    const int64_t early = in.early ? -1 : 1, late = in.late ? -1 : 1;
+    const int64_t limit_high = (int64_t(1) << 23) - 1, limit_low = -(int64_t(1) << 23);
+    auto accumulate = [&](int64_t &sum, int64_t term) {
+      sum += term;
+      sum = sum > limit_high ? limit_high : (sum < limit_low ? limit_low : sum);
+    };
+    accumulate(early_re_, early * in.re);
+    accumulate(early_im_, early * in.im);
+    accumulate(late_re_, late * in.re);
+    accumulate(late_im_, late * in.im);
+    ++piece_samples_;
+    if (mode == DllMode::pull && piece_samples_ >= 48) close_piece();  // a track piece may be longer
+  }
+  if (in.hsym) {
+    if (piece_samples_ > 0) close_piece();
+    close_pending_ = true;
+    close_edge_ = k + kCloseDelay;
+  }
+}
+
+}  // namespace apd

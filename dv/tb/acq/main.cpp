@@ -1,0 +1,665 @@
+#include <cmath>
+#include <cstdio>
+#include <algorithm>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vapd_tb_acq.h"
+#include "acq_model.h"
+#include "bench.h"
+#include "codegen_model.h"
+#include "fixed_point.h"
+#include "random_source.h"
+#include "svdpi.h"
+
+using namespace apd;
+
+namespace {
+
+constexpr int kIdle = 0;
+constexpr int kAgcSettle = 1;
+constexpr int kPnSearch = 2;
+constexpr int kPnVerify = 3;
+constexpr int kCodePullin = 4;
+constexpr double kBasebandRate = 1e9 / 48.0;
+
+struct RamAccess {
+  uint64_t cycle;
+  int instance;
+  bool read;
+  int read_row;
+  bool write;
+  int write_row;
+  uint64_t data;
+};
+
+uint64_t current_cycle = 0;
+std::vector<RamAccess> accesses;
+uint64_t foreign_accesses = 0;
+
+}  // namespace
+
+// Called by the monitor bound to every apd_rf_1r1w, at each clock edge with an access
+extern "C" void apd_acq_rf_access(const char *path, int rd_en, int rd_addr, int wr_en, int wr_addr,
+                                  unsigned long long wr_data) {
+  const char *lane = std::strstr(path, "u_energy.g_lane[");
+  if (!lane || !std::strstr(path, "u_cells")) {
+    ++foreign_accesses;
+    return;
+  }
+  RamAccess access;
+  access.cycle = current_cycle;
+  access.instance = std::atoi(lane + std::strlen("u_energy.g_lane["));
+  access.read = rd_en != 0;
+  access.read_row = rd_addr;
+  access.write = wr_en != 0;
+  access.write_row = wr_addr;
+  access.data = wr_data;
+  accesses.push_back(access);
+}
+
+namespace {
+
+struct Expectation {
+  bool training;
+  bool verify;
+  int centre;
+};
+
+struct Counters {
+  uint64_t writes = 0, cells = 0, reads_checked = 0, dwells = 0, detections = 0, verify_passes = 0, verify_fails = 0;
+  uint64_t slews = 0, used_segments = 0;
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  CaseFile cases = load_case(context);
+
+  // CASE SETTINGS
+  AcqConfig config;
+  config.seg_len = static_cast<uint32_t>(cases.unsigned_integer("seg_len", 48));
+  config.dwell_len = static_cast<uint32_t>(cases.unsigned_integer("dwell_len", 8));
+  config.energy_shift = static_cast<uint32_t>(cases.unsigned_integer("energy_shift", 0));
+  config.input_shift = static_cast<uint32_t>(cases.unsigned_integer("input_shift", 4));
+  config.thresh_mult = static_cast<uint32_t>(cases.unsigned_integer("thresh_mult", 99072));
+  config.floor_shift = static_cast<uint32_t>(cases.unsigned_integer("floor_shift", 3));
+  config.verify_a = static_cast<uint32_t>(cases.unsigned_integer("verify_a", 2));
+  config.verify_b = static_cast<uint32_t>(cases.unsigned_integer("verify_b", 3));
+  config.holdin_misses = static_cast<uint32_t>(cases.unsigned_integer("holdin_misses", 4));
+  config.bin_step = cases.integer("bin_step", 0);
+  config.bin_count = static_cast<uint32_t>(cases.unsigned_integer("bin_count", 1));
+  config.code_blocks = static_cast<uint32_t>(cases.unsigned_integer("code_blocks", 1));
+  config.holdin_shift = static_cast<uint32_t>(cases.unsigned_integer("holdin_shift", 4));
+  config.holdin_mult = static_cast<uint32_t>(cases.unsigned_integer("holdin_mult", 320));
+
+  CodegenConfig code;
+  code.chip_rate = static_cast<uint64_t>(
+      std::llround(2.0 * cases.real("chips_per_second", 3.08e6) / kBasebandRate * 281474976710656.0));
+  code.lfsr1_taps = static_cast<uint32_t>(cases.unsigned_integer("lfsr1_taps", 0x204));
+  code.lfsr1_init = static_cast<uint32_t>(cases.unsigned_integer("lfsr1_init", 0x3ff));
+  code.lfsr1_len = static_cast<uint32_t>(cases.unsigned_integer("lfsr1_stages", 10) - 1);
+  code.lfsr2_taps = 0x3a6;
+  code.lfsr2_init = static_cast<uint32_t>(cases.unsigned_integer("lfsr2_init", 0x3ff));
+  code.lfsr2_len = 9;
+  code.gold = cases.integer("gold", 1) != 0;
+  code.period = static_cast<uint32_t>(cases.unsigned_integer("period", 1023));
+
+  const uint64_t seed = cases.unsigned_integer("seed", 1);
+  const uint64_t cycles = cases.unsigned_integer("cycles", 400000);
+  const uint64_t idle_cycles = cases.unsigned_integer("idle_cycles", 200);
+  const uint64_t settle_cycles = cases.unsigned_integer("settle_cycles", 0);  // AGC_SETTLE fills the code line
+  const int64_t code_delay = cases.integer("code_delay", 0);  // half-chips
+  const int64_t signal_rate_offset = cases.integer("signal_rate_offset", 0);  // code rate of the signal, 2^-48
+  const double amplitude = cases.real("amplitude", 0.0);        // baseband LSB per rail
+  const double noise_sigma = cases.real("noise_sigma", 40.0);
+  const double frequency = cases.real("frequency", 0.0);        // residual carrier, Hz
+  const bool expect_lock = cases.integer("expect_verified", 0) != 0;
+  const uint64_t search_entries = cases.unsigned_integer("search_entries", 1);
+  const uint64_t restart_after = cases.unsigned_integer("restart_after_dwells", 0);  // IDLE pulse after this many
+  const uint64_t reset_after = cases.unsigned_integer("reset_after_dwells", 0);      // reset in the next dwell
+  const uint64_t reset_delay = cases.unsigned_integer("reset_delay", 3000);          // cycles after the decision
+  const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
+  const double holdin_amplitude = cases.real("holdin_amplitude", 0.0);  // despread prompt, LSB per rail
+  const double holdin_noise = cases.real("holdin_noise", 0.0);
+  const uint64_t fade_after = cases.unsigned_integer("fade_after_dwells", 0);  // hold-in dwells before the fade
+  RandomSource random(seed);
+
+  std::printf("case %s seed %llu cycles %llu M %u N %u shift %u/%u mult %u code delay %lld amplitude %.1f "
+              "noise %.1f\n",
+              cases.path().c_str(), (unsigned long long)seed, (unsigned long long)cycles, config.seg_len,
+              config.dwell_len, config.input_shift, config.energy_shift, config.thresh_mult, (long long)code_delay,
+              amplitude, noise_sigma);
+
+  Bench<Vapd_tb_acq> bench(context, cycles + reset_cycles + 100);
+  CodegenModel replica(code);
+  AcqModel model(config);
+  Scoreboard board(std::atoi(plusarg(context, "report", "10").c_str()));
+  Counters count;
+  const bool trace_writes = plusarg(context, "trace", "0") != "0";
+
+  bench->cfg_seg_len = config.seg_len;
+  bench->cfg_dwell_len = config.dwell_len;
+  bench->cfg_energy_shift = config.energy_shift;
+  bench->cfg_input_shift = config.input_shift;
+  bench->cfg_thresh_mult = config.thresh_mult;
+  bench->cfg_floor_shift = config.floor_shift;
+  bench->cfg_verify_a = config.verify_a;
+  bench->cfg_verify_b = config.verify_b;
+  bench->cfg_holdin_misses = config.holdin_misses;
+  bench->cfg_bin_step = static_cast<uint64_t>(config.bin_step) & unsigned_max(36);
+  bench->cfg_bin_count = config.bin_count;
+  bench->cfg_code_blocks = config.code_blocks;
+  bench->cfg_holdin_shift = config.holdin_shift;
+  bench->cfg_holdin_mult = config.holdin_mult;
+  bench->ctrl_state = kIdle;
+  bench.reset();
+
+  // Signal position, independent of the replica's slews
+  uint64_t signal_acc = 0;
+  bool signal_carry = false;
+  int64_t signal_position = 2;
+  double carrier_phase = random.uniform() * 2.0 * M_PI;
+  const uint32_t slot_phase = static_cast<uint32_t>(random.below(16));
+
+  // Supervisor script
+  int state = kIdle;
+  bool entry = false;
+  uint64_t entry_cycle = 0, searches_left = search_entries;
+  uint64_t state_change_at = idle_cycles;
+  int next_state = settle_cycles ? kAgcSettle : kPnSearch;
+
+  // Model control state
+  bool training_pending = true;
+  int verify_centre = 0;
+  uint32_t verify_dwells = 0, verify_crossings = 0;
+  uint32_t search_bin = 0, search_block = 0;
+  int last_used_segment = -1;
+  std::map<int, bool> segment_first;  // segments seen in writes, and whether they loaded
+  bool reset_pending = false;
+  uint64_t reset_cycle = 0, resets_done = 0;
+  std::vector<DwellResult> results_to_check;
+  uint32_t last_dwell_count = 0;
+  uint64_t last_decision = 0, last_slew_end = 0;
+  uint64_t steps_since_restart = 0, line_ready = UINT64_MAX;  // 4096 steps after a restart
+  bool busy_before = false;
+  int expected_slew = -1;
+  std::vector<int> verified_slews;
+  bool aligned_seen = false;
+  int64_t aligned_residual = 0;  // code delay left after the verify slew
+  std::deque<int64_t> sample_positions;  // signal position of each sample on its way through the replica
+  int64_t word_position = 0;             // signal position of the newest replica word
+  uint64_t detect_pulses = 0, verified_pulses = 0, fail_pulses = 0, wrap_pulses = 0, expected_wraps = 0;
+  int pending_status_check = -1;
+  DwellResult status_expect;
+  std::set<std::pair<int, uint64_t>> reads_seen;  // (instance * 256 + row, cycle)
+  uint64_t unexpected_reads = 0;
+  uint64_t prior_dwell_key = 0;
+
+  // Hold-in model
+  const uint32_t length = config.seg_len < 32 ? 32 : (config.seg_len > 64 ? 64 : config.seg_len);
+  const uint32_t piece_length = length <= 48 ? length : length >> 1;
+  const uint32_t dwell_pieces = (config.dwell_len ? config.dwell_len : 1) * (length <= 48 ? 1 : 2);
+  uint64_t holdin_floor = 0;
+  int32_t piece_i = 0, piece_q = 0;
+  uint32_t piece_fill = 0, pieces_done = 0, misses = 0;
+  uint64_t holdin_energy = 0, holdin_dwells = 0, holdin_checks = 0, prompts = 0;
+  bool expected_lock = false;
+  int64_t lock_check_at = -1;
+  uint64_t prompt_at = UINT64_MAX;
+  auto offset_of_bin = [&](uint32_t bin) -> int64_t {
+    if (bin == 0) return 0;
+    const int64_t magnitude = (bin + 1) / 2;
+    return (bin % 2 ? 1 : -1) * magnitude * config.bin_step;
+  };
+  auto config_key = [&]() {
+    return (uint64_t(config.seg_len) << 40) | (uint64_t(config.dwell_len) << 16) | (uint64_t(config.energy_shift) << 8) |
+           config.input_shift;
+  };
+
+
+  // Search and verify decisions of the model, taken when a dwell completes
+  auto advance_position = [&]() {
+    if (++search_block < (config.code_blocks ? config.code_blocks : 1)) return false;
+    search_block = 0;
+    if (++search_bin < (config.bin_count ? config.bin_count : 1)) return false;
+    search_bin = 0;
+    return true;
+  };
+  struct Decision {
+    int transition = kIdle;
+    bool wrap = false;
+  };
+  auto decide = [&](const DwellResult &r) -> Decision {
+    Decision decision;
+    int &transition = decision.transition;
+    if (!r.verify) {
+      if (r.crossed) {
+        ++count.detections;
+        verify_centre = r.peak_index;
+        transition = kPnVerify;
+      } else if (!r.training) {
+        if (config.code_blocks > 1) expected_slew = 4096;
+        decision.wrap = advance_position();
+      }
+    } else if (!r.training) {
+      ++verify_dwells;
+      if (r.crossed) {
+        ++verify_crossings;
+        verify_centre = r.peak_index;
+      }
+      const uint32_t needed = config.verify_a;
+      if (verify_crossings >= needed) {
+        ++count.verify_passes;
+        expected_slew = verify_centre ? verify_centre : -1;
+      } else if (verify_crossings + (config.verify_b - verify_dwells) < needed) {
+        ++count.verify_fails;
+        decision.wrap = advance_position();  // search resumes after the position that detected
+        if (searches_left > 1) {
+          --searches_left;
+          transition = kPnSearch;
+        }
+      }
+    }
+    return decision;
+  };
+  std::vector<Decision> transitions;
+  int transition_of_check = kIdle;
+
+  for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
+    current_cycle = cycle;
+
+    // RESET IN MID-DWELL
+    // The engine alone is reset and the replica stream goes on, so a replica word can arrive in the first
+    // cycle after the reset. The supervisor then passes through IDLE into a fresh search.
+    if (reset_pending && cycle >= reset_cycle && replica.replica().valid) {
+      reset_pending = false;
+      bench->rst_n = 0;
+      for (uint64_t n = 0; n < reset_cycles; ++n) {
+        accesses.clear();
+        bench.tick();
+        board.check(accesses.empty() && !bench->slew_valid && !bench->detect && !bench->pn_lock &&
+                        bench->status_dwell_count == 0,
+                    "reset cycle %llu: RAM accesses %zu, slew %d, detect %d, lock %d, dwell count %u",
+                    (unsigned long long)n, accesses.size(), bench->slew_valid, bench->detect, bench->pn_lock,
+                    bench->status_dwell_count);
+      }
+      bench->rst_n = 1;
+      ++resets_done;
+      model = AcqModel(config);
+      training_pending = true;
+      steps_since_restart = 0;
+      line_ready = UINT64_MAX;
+      segment_first.clear();
+      results_to_check.clear();
+      transitions.clear();
+      reads_seen.clear();
+      last_used_segment = -1;
+      last_dwell_count = 0;
+      last_decision = 0;
+      pending_status_check = -1;
+      verify_dwells = verify_crossings = 0;
+      search_bin = search_block = 0;
+      expected_slew = -1;
+      state = kIdle;
+      next_state = kPnSearch;
+      state_change_at = cycle + 100;
+    }
+
+    // SUPERVISOR
+    entry = false;
+    if (cycle == state_change_at) {
+      state = next_state;
+      entry = true;
+      entry_cycle = cycle;
+      state_change_at = UINT64_MAX;
+      if (state == kAgcSettle) {
+        next_state = kPnSearch;
+        state_change_at = cycle + settle_cycles;
+      }
+      if (state == kPnVerify) verify_dwells = verify_crossings = 0;
+      if (state == kCodePullin) {
+        expected_lock = true;
+        misses = 0;
+        piece_i = piece_q = 0;
+        piece_fill = pieces_done = 0;
+        holdin_energy = 0;
+        holdin_floor = model.floor();
+        lock_check_at = static_cast<int64_t>(cycle) + 3;
+      }
+    }
+    if (state == kIdle) {
+      model.forget_code_span();
+      training_pending = true;
+      steps_since_restart = 0;
+      line_ready = UINT64_MAX;
+    }
+    bench->ctrl_state = state;
+    bench->ctrl_entry = entry;
+
+    // BASEBAND AND REPLICA
+    CodegenInputs in;
+    in.idle = state == kIdle;
+    in.valid = (cycle % 16) == slot_phase;
+    in.bin = signed_bits_of(bench->rate_bin, 0, 36);
+    in.slew_valid = bench->slew_valid;
+    in.slew_advance = bench->slew_advance;
+    in.slew_count = bench->slew_count;
+    if (in.valid) {
+      if (in.idle) {
+        signal_acc = 0;
+        signal_carry = false;
+        signal_position = 2;
+      } else {
+        if (signal_carry) ++signal_position;
+        const uint64_t sum = signal_acc + static_cast<uint64_t>(static_cast<int64_t>(code.chip_rate) + signal_rate_offset);
+        signal_carry = (sum >> 48) & 1;
+        signal_acc = sum & unsigned_max(48);
+      }
+      sample_positions.push_back(signal_position);
+      const int chip = replica.chip(signal_position - code_delay);
+      const double sign = chip ? -1.0 : 1.0;
+      carrier_phase += 2.0 * M_PI * frequency / kBasebandRate;
+      const double re = amplitude * sign * std::cos(carrier_phase) + noise_sigma * random.gaussian();
+      const double im = amplitude * sign * std::sin(carrier_phase) + noise_sigma * random.gaussian();
+      in.re = static_cast<int32_t>(saturate_signed(std::llround(re), 12));
+      in.im = static_cast<int32_t>(saturate_signed(std::llround(im), 12));
+    }
+    if (replica.replica().valid && !sample_positions.empty()) {
+      word_position = sample_positions.front();
+      sample_positions.pop_front();
+    }
+    const bool slew_accepted = in.slew_valid && !replica.busy() && !in.idle;
+    if (slew_accepted) {
+      ++count.slews;
+      const int requested = static_cast<int>(bench->slew_count);
+      board.check(!bench->slew_advance, "cycle %llu slew request is an advance", (unsigned long long)cycle);
+      board.check(requested == expected_slew, "cycle %llu slew of %d half-chips, expected %d",
+                  (unsigned long long)cycle, requested, expected_slew);
+      if (state == kPnVerify) verified_slews.push_back(requested);
+      expected_slew = -1;
+    }
+
+    // Replica words enter the engine one cycle after the code generator shows them
+    const Replica &word = replica.replica();
+    bench->rep_valid = word.valid;
+    bench->rep_re = static_cast<uint16_t>(word.re) & 0xfff;
+    bench->rep_im = static_cast<uint16_t>(word.im) & 0xfff;
+    bench->rep_early = word.early;
+    bench->rep_prompt = word.prompt;
+    bench->rep_late = word.late;
+    bench->rep_shaped = static_cast<uint8_t>(word.shaped);
+    bench->rep_step = word.step;
+    bench->rep_slewing = word.slewing;
+    bench->rep_epoch = word.epoch;
+    bench->rep_phase = word.phase;
+    bench->slew_busy = replica.busy();
+    // Despread prompt three cycles after each replica word while the code is held
+    bench->prompt_valid = 0;
+    if (word.valid && state >= kCodePullin && cycle > entry_cycle + 200) prompt_at = cycle + 3;
+    if (cycle == prompt_at) {
+      const bool faded = fade_after && holdin_dwells >= fade_after;
+      const double level = faded ? 0.0 : holdin_amplitude;
+      const int32_t re = static_cast<int32_t>(
+          saturate_signed(std::llround(level * std::cos(carrier_phase) + holdin_noise * random.gaussian()), 16));
+      const int32_t im = static_cast<int32_t>(
+          saturate_signed(std::llround(level * std::sin(carrier_phase) + holdin_noise * random.gaussian()), 16));
+      bench->prompt_valid = 1;
+      bench->prompt_re = static_cast<uint16_t>(re);
+      bench->prompt_im = static_cast<uint16_t>(im);
+      ++prompts;
+
+      piece_i += acq_requantize(re, config.holdin_shift);
+      piece_q += acq_requantize(im, config.holdin_shift);
+      if (++piece_fill == piece_length) {
+        const uint64_t rounding = config.energy_shift > 0 ? (uint64_t(1) << (config.energy_shift - 1)) : 0;
+        const uint64_t power = static_cast<uint64_t>(int64_t(piece_i) * piece_i + int64_t(piece_q) * piece_q);
+        holdin_energy = std::min<uint64_t>(holdin_energy + ((power + rounding) >> config.energy_shift), 0xffffffffull);
+        piece_i = piece_q = 0;
+        piece_fill = 0;
+        if (++pieces_done == dwell_pieces) {
+          const uint64_t threshold =
+              std::min<uint64_t>((static_cast<uint64_t>(config.holdin_mult) * holdin_floor) >> 8, 0xffffffffull);
+          if (holdin_energy > threshold) {
+            misses = 0;
+            expected_lock = true;
+          } else if (++misses >= (config.holdin_misses ? config.holdin_misses : 1)) {
+            expected_lock = false;
+          }
+          std::printf("hold-in dwell %llu: H %llu threshold %llu misses %u lock %d\n",
+                      (unsigned long long)holdin_dwells + 1, (unsigned long long)holdin_energy,
+                      (unsigned long long)threshold, misses, expected_lock);
+          ++holdin_dwells;
+          holdin_energy = 0;
+          pieces_done = 0;
+          lock_check_at = static_cast<int64_t>(cycle) + 100;
+        }
+      }
+    }
+    if (word.valid && !word.slewing) {
+      model.stored_sample(word.re, word.im, word.prompt, word.step, word.phase, cycle);
+      if (word.step && ++steps_since_restart == 4096) line_ready = cycle;
+    }
+
+    accesses.clear();
+    bench.tick();
+    replica.edge(in);
+
+    // SLEW COMPLETION
+    if (busy_before && !replica.busy()) last_slew_end = cycle;
+    busy_before = replica.busy();
+
+    // REGISTER FILE ACCESSES
+    for (const RamAccess &access : accesses) {
+      if (access.read) reads_seen.insert({access.instance * 256 + access.read_row, access.cycle});
+      if (!access.write) continue;
+      ++count.writes;
+      const int row = access.write_row, pass = row / 8, pair = row % 8;
+      const int64_t last_sample = static_cast<int64_t>(access.cycle) - (pass + 1) * int64_t(length) - 12 - 2 * pair;
+      const int segment = last_sample >= 0 ? model.segment_ending_at(static_cast<uint64_t>(last_sample)) : -1;
+      if (trace_writes && access.instance == 0)
+        std::printf("write inst 0 row %d cycle %llu -> last sample %lld segment %d (segments %d, last end %llu)\n", row,
+                    (unsigned long long)access.cycle, (long long)last_sample, segment, model.segments(),
+                    model.segments() ? (unsigned long long)model.segment_end_cycle(model.segments() - 1) : 0ull);
+      if (!board.check(segment >= 0, "write of instance %d row %d at cycle %llu matches no segment end",
+                       access.instance, row, (unsigned long long)access.cycle))
+        continue;
+
+      // First write of a segment decides load or add in the model
+      if (!segment_first.count(segment)) {
+        const bool continues = model.dwell_open() && segment == last_used_segment + 1;
+        if (!continues) {
+          if (!board.check(!model.dwell_open(), "segment %d starts a dwell while %u of %u segments are done",
+                           segment, model.dwell_segments(), config.dwell_len))
+            continue;
+          const uint64_t key = config_key();
+          const bool training = training_pending || key != prior_dwell_key;
+          prior_dwell_key = key;
+          model.start_dwell(training, state == kPnVerify, verify_centre, segment);
+
+          // The first segment begins after the decision, slew end or state entry
+          uint64_t after = entry_cycle;
+          if (last_decision > after) after = last_decision;
+          if (last_slew_end > after) after = last_slew_end;
+          if (line_ready > after) after = line_ready;
+          int expected_first = -1;
+          for (int q = 0; q < model.segments(); ++q)
+            if (model.segment_start_cycle(q) > after) {
+              expected_first = q;
+              break;
+            }
+          board.check(expected_first == segment,
+                      "dwell starts at segment %d (first sample at cycle %llu), expected segment %d after cycle %llu",
+                      segment, (unsigned long long)model.segment_start_cycle(segment), expected_first,
+                      (unsigned long long)after);
+        }
+        segment_first[segment] = !continues;
+        last_used_segment = segment;
+        ++count.used_segments;
+        model.accumulate(segment, !continues);
+        if (!model.dwell_open()) {
+          results_to_check.push_back(model.last_result());
+          transitions.push_back(decide(model.last_result()));
+          if (model.last_result().training) training_pending = false;
+        }
+      }
+
+      // Cell values and the read that precedes an add
+      const bool first = segment_first[segment];
+      const bool read_found = reads_seen.erase({access.instance * 256 + row, access.cycle - 3}) != 0;
+      board.check(read_found == !first, "instance %d row %d at cycle %llu: read before write %d, expected %d",
+                  access.instance, row, (unsigned long long)access.cycle, read_found, !first);
+      ++count.reads_checked;
+      for (int lane = 0; lane < 2; ++lane) {
+        const int k = hypothesis_at(access.instance, row, lane);
+        const uint64_t seen = (access.data >> (32 * lane)) & 0xffffffffull;
+        // The model holds the state after the whole segment, which is what each write must show
+        board.check(seen == model.cell(k), "segment %d hypothesis %d cell %llu expected %llu (%s)", segment, k,
+                    (unsigned long long)seen, (unsigned long long)model.cell(k), first ? "load" : "add");
+        ++count.cells;
+      }
+    }
+    for (auto it = reads_seen.begin(); it != reads_seen.end();)
+      it = (it->second + 8 < cycle) ? (++unexpected_reads, reads_seen.erase(it)) : std::next(it);
+
+    // EVENTS
+    if (bench->detect) ++detect_pulses;
+    if (bench->verified) {
+      ++verified_pulses;
+      if (!aligned_seen) {
+        const int64_t span = 2 * static_cast<int64_t>(code.period);
+        // The code generator already shows the next word, whose sample still waits in the queue
+        const Replica &newest = replica.replica();
+        const int64_t position = newest.valid && !sample_positions.empty() ? sample_positions.front() : word_position;
+        const int64_t behind = static_cast<int64_t>(newest.phase) - (position - code_delay);
+        aligned_residual = ((behind % span) + span + span / 2) % span - span / 2;
+        aligned_seen = true;
+      }
+    }
+    if (bench->verify_fail) ++fail_pulses;
+    if (bench->search_wrap) ++wrap_pulses;
+
+    // DWELL DECISIONS
+    const uint32_t dwell_count = bench->status_dwell_count;
+    if (dwell_count != last_dwell_count) {
+      last_dwell_count = dwell_count;
+      last_decision = cycle;
+      if (board.check(!results_to_check.empty(), "cycle %llu dwell count moved with no dwell finished in the model",
+                      (unsigned long long)cycle)) {
+        status_expect = results_to_check.front();
+        results_to_check.erase(results_to_check.begin());
+        transition_of_check = transitions.front().transition;
+        if (transitions.front().wrap) ++expected_wraps;
+        transitions.erase(transitions.begin());
+        pending_status_check = 4;
+      }
+    }
+    if (pending_status_check >= 0 && pending_status_check-- == 0) {
+      const DwellResult &r = status_expect;
+      ++count.dwells;
+      std::printf("dwell %llu: %s%s peak %d energy %llu threshold %llu floor %llu->%llu crossings %u%s\n",
+                  (unsigned long long)count.dwells, r.verify ? "verify" : "search", r.training ? " training" : "",
+                  r.peak_index, (unsigned long long)r.peak_energy, (unsigned long long)r.threshold,
+                  (unsigned long long)r.floor_before, (unsigned long long)r.floor_after, r.cross_count,
+                  r.crossed ? " CROSSED" : "");
+      board.check(bench->status_peak_index == static_cast<uint32_t>(r.peak_index) &&
+                      bench->status_peak_energy == r.peak_energy,
+                  "dwell %llu peak %u energy %u, expected %d energy %llu", (unsigned long long)count.dwells,
+                  bench->status_peak_index, bench->status_peak_energy, r.peak_index,
+                  (unsigned long long)r.peak_energy);
+      board.check(bench->status_noise_floor == r.floor_after, "dwell %llu noise floor %u expected %llu",
+                  (unsigned long long)count.dwells, bench->status_noise_floor, (unsigned long long)r.floor_after);
+      board.check(bench->status_threshold == r.threshold, "dwell %llu threshold %u expected %llu",
+                  (unsigned long long)count.dwells, bench->status_threshold, (unsigned long long)r.threshold);
+      board.check(bench->status_cross_count == r.cross_count, "dwell %llu crossings %u expected %u",
+                  (unsigned long long)count.dwells, bench->status_cross_count, r.cross_count);
+
+      if (reset_after && count.dwells == reset_after) {
+        reset_pending = true;
+        reset_cycle = cycle + reset_delay;
+      }
+      if (restart_after && count.dwells == restart_after && state == kPnSearch) {
+        state = kIdle;
+        training_pending = true;
+        next_state = kPnSearch;
+        state_change_at = cycle + 100;
+      }
+
+      if (!r.verify) {
+        board.check(signed_bits_of(bench->rate_bin, 0, 36) == offset_of_bin(search_bin) &&
+                        bench->status_bin == search_bin,
+                    "dwell %llu bin %u offset %lld, expected bin %u offset %lld", (unsigned long long)count.dwells,
+                    bench->status_bin, (long long)signed_bits_of(bench->rate_bin, 0, 36), search_bin,
+                    (long long)offset_of_bin(search_bin));
+        board.check(bench->status_detect_count == count.detections, "dwell %llu detect count %u expected %llu",
+                    (unsigned long long)count.dwells, bench->status_detect_count,
+                    (unsigned long long)count.detections);
+      }
+      if (transition_of_check != kIdle) {
+        next_state = transition_of_check;
+        state_change_at = cycle + 20;
+      }
+    }
+    if (static_cast<int64_t>(cycle) == lock_check_at) {
+      ++holdin_checks;
+      board.check(bench->pn_lock == expected_lock, "cycle %llu PN lock %d expected %d", (unsigned long long)cycle,
+                  bench->pn_lock, expected_lock);
+    }
+    if (state < kCodePullin && cycle > entry_cycle + 2)
+      board.check(!bench->pn_lock, "cycle %llu PN lock set in state %d", (unsigned long long)cycle, state);
+    if (bench->verified && state == kPnVerify) {
+      next_state = kCodePullin;
+      state_change_at = cycle + 5;
+    }
+  }
+
+  std::printf("compared %llu cell values in %llu register-file writes (%llu used segments), %llu reads, %llu dwell "
+              "results\n",
+              (unsigned long long)count.cells, (unsigned long long)count.writes,
+              (unsigned long long)count.used_segments, (unsigned long long)count.reads_checked,
+              (unsigned long long)count.dwells);
+  std::printf("events: detections %llu (pulses %llu), verify passes %llu (pulses %llu), verify fails %llu (pulses "
+              "%llu), wraps %llu (pulses %llu), slews %llu, foreign RAM accesses %llu, stray reads %llu\n",
+              (unsigned long long)count.detections, (unsigned long long)detect_pulses,
+              (unsigned long long)count.verify_passes, (unsigned long long)verified_pulses,
+              (unsigned long long)count.verify_fails, (unsigned long long)fail_pulses,
+              (unsigned long long)expected_wraps, (unsigned long long)wrap_pulses, (unsigned long long)count.slews,
+              (unsigned long long)foreign_accesses, (unsigned long long)unexpected_reads);
+
+  std::printf("hold-in: %llu prompts, %llu dwells, %llu lock checks\n", (unsigned long long)prompts,
+              (unsigned long long)holdin_dwells, (unsigned long long)holdin_checks);
+  board.check(detect_pulses == count.detections, "detect pulses %llu, model detections %llu",
+              (unsigned long long)detect_pulses, (unsigned long long)count.detections);
+  board.check(verified_pulses == count.verify_passes, "verified pulses %llu, model passes %llu",
+              (unsigned long long)verified_pulses, (unsigned long long)count.verify_passes);
+  board.check(fail_pulses == count.verify_fails, "verify fail pulses %llu, model fails %llu",
+              (unsigned long long)fail_pulses, (unsigned long long)count.verify_fails);
+  board.check(wrap_pulses == expected_wraps, "search wrap pulses %llu, expected %llu",
+              (unsigned long long)wrap_pulses, (unsigned long long)expected_wraps);
+  board.check(unexpected_reads == 0, "%llu reads not followed by a write", (unsigned long long)unexpected_reads);
+  if (expect_lock) {
+    // With equal code rates the replica lands exactly on the code, otherwise the sample grid drifts by up to one
+    const int64_t tolerance = signal_rate_offset ? 1 : 0;
+    std::printf("verify slew %d half-chips, code delay left at the verified pulse %lld\n",
+                verified_slews.empty() ? 0 : verified_slews.back(), (long long)aligned_residual);
+    board.check(aligned_seen && std::llabs(aligned_residual) <= tolerance, "no verified pulse or %lld half-chips left",
+                (long long)aligned_residual);
+  }
+
+  if (reset_after) {
+    std::printf("resets in mid-dwell: %llu\n", (unsigned long long)resets_done);
+    board.check(resets_done == 1, "the reset in mid-dwell did not happen");
+  }
+  std::printf("checks %llu, mismatches %llu\n", (unsigned long long)board.compared(),
+              (unsigned long long)board.mismatches());
+  if (board.mismatches()) finish_fail("%llu mismatches", (unsigned long long)board.mismatches());
+  if (count.cells == 0) finish_fail("no cell compared");
+  std::printf("PASS\n");
+  return 0;
+}
