@@ -1,0 +1,4 @@
+TOP := apd_top
+FLIST := rtl/apd.f
+CPP := $(wildcard dv/tb/top/*.cpp) $(wildcard dv/harness/*.cpp)
+TB_VFLAGS := -CFLAGS -I$(CURDIR)/sw/include
