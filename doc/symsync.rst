@@ -72,15 +72,18 @@ design. For every prompt sample *n*
 .. code-block:: text
 
    increment(n) = hsym_rate - offset(n)
-   sum(n)       = phase(n-1) + increment(n) + step(n)      (33 bits)
+   sum(n)       = phase(n-1) + increment(n) - step(n)      (34 bits, signed)
    phase(n)     = sum(n) mod 2^32
-   strobe(n)    = sum(n) >= 2^32
+   strobe(n)    = 2^32 <= sum(n) < 2^33
 
 ``offset`` is the loop output, clamped to ``±(hsym_rate >> 2)`` so the
 increment is always positive. ``step`` is zero except after a window scan
-decision (see below). Both are taken when the prompt valid arrives, so a loop
-update that completes later applies from the next sample. The increment of the
-first sample after reset is zero.
+decision (see below). It is subtracted, so a step can only lengthen the
+half-symbol in progress and never adds a strobe. Strobes are therefore never
+closer than ``2^32 / (1.25 hsym_rate)`` samples, in every state. Both terms are
+taken when the prompt valid arrives, so a loop update that completes later
+applies from the next sample. The increment of the first sample after reset is
+zero.
 
 We call ``phase(n-1)``, the phase before the sample is added, the position of
 sample *n*. A half-symbol then contains exactly the samples whose positions lie
@@ -166,10 +169,17 @@ Below about 140 ksym/s a half-symbol is longer than the capture range, and a
 boundary that falls between the windows gives no error. The boundaries are
 therefore taken in blocks of ``scan_len``, and the ratios of a block are summed
 in a 28-bit register. A block whose sum is zero or less is a block without
-transitions. After such a block the NCO takes a step of ``2 quarter`` (half a
-window), which can end that half-symbol early. The Latency table gives the
-sample that takes the step. Scans run only while the noncoherent loop steers
-the NCO.
+transitions. After such a block the NCO steps back by ``2 quarter`` (half a
+window), which ends that half-symbol up to half a window late. The Latency
+table gives the sample that takes the step. Scans run only while the
+noncoherent loop steers the NCO.
+
+A step clears the loop integrator and offset, and restarts the settle test.
+During a long pull-in from the wrong side the integrator charges in one
+direction, and after the step it would push the loop away from the new
+position for thousands of half-symbols. The windows that are open when the
+phase moves back close early, so the boundary measured next mixes two
+positions. It is used like any other.
 
 No-transition detection
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -188,12 +198,37 @@ data can be taken for a carrier without data.
 Settling
 ~~~~~~~~
 
-The error is averaged per boundary in a register with 8 extra fraction bits,
-``average += ((error << 8) - average) >>> 7``. A counter advances on each
-boundary while the magnitude of the average is below ``settle_thresh`` and the
-last block had transitions, and is cleared otherwise.
-``symsync_supervisor_timing_settled`` is asserted while the counter is at
-least ``settle_len``, and only in CODE_PULLIN to CARRIER_TRACK.
+The settle test must hold at every C/N0. At 48.7 dB-Hz the detector slope is
+about ten times lower than at 60 dB-Hz, so a fixed bound on an averaged error
+would be met at any offset. We therefore compare the mean error with its own
+spread. Over a block of ``settle_len`` boundaries the unit sums the error
+words and their magnitudes, and the block passes when
+
+.. code-block:: text
+
+   |sum(e)| * 2^16 <= settle_thresh * sum(|e|)
+
+``settle_thresh`` is U0.16. For noise-dominated errors ``sum(|e|)`` is about
+``0.8 sigma N`` and ``sum(e)`` has a standard deviation of ``sigma sqrt(N)``,
+so a bound of *z* standard deviations is
+
+.. code-block:: text
+
+   settle_thresh = z * 1.2533 / sqrt(settle_len) * 2^16
+
+We use *z* = 2.5 to 3. An offset then fails the test once
+``slope * offset`` exceeds about ``z * 1.25 * mean(|e|) / sqrt(settle_len)``,
+which sets ``settle_len`` at each design point (see the settings below). The
+product is formed one bit per cycle over 16 cycles after the block ends.
+
+``symsync_supervisor_timing_settled`` is asserted while the last two blocks
+passed and the last scan block had transitions, and only in CODE_PULLIN to
+CARRIER_TRACK. Two blocks are needed because a loop that overshoots can cross
+zero in the middle of one block and pass it. A scan step or entry to
+CODE_PULLIN clears both results and restarts the block.
+
+The status field ``timing_error`` is a separate running average,
+``average += ((e << 8) - average) >>> 7``, kept for the host only.
 
 Loop filter
 -----------
@@ -204,16 +239,23 @@ Both loops share one second-order filter, updated once per boundary with a
 .. code-block:: text
 
    proportional = clamp((e <<< 16) >>> kp_shift, ±(hsym_rate >> 2))
-   integrator   = clamp(integrator + ((e <<< 16) >>> ki_shift), ±(hsym_rate >> 2))
-   offset       = clamp(integrator + proportional, ±(hsym_rate >> 2))
+   integrator   = clamp(integrator + ((e <<< 32) >>> ki_shift), ±(hsym_rate << 14))
+   offset       = clamp((integrator >>> 16) + proportional, ±(hsym_rate >> 2))
+
+The integrator keeps 16 bits below the offset LSB. Truncating the integral
+term to the offset LSB would add -0.5 LSB per update, and at a
+``ki_shift`` of 26 or more the loop cancels that only with a timing offset of
+several samples at low C/N0.
 
 The shifts are ``timing_kp_shift`` and ``timing_ki_shift`` in the noncoherent
 loop and ``dttl_kp_shift`` and ``dttl_ki_shift`` in the DTTL. For an error word
 slope of *s* LSB per sample of timing offset and *N* samples per half-symbol,
 the proportional gain per update is ``s N^2 2^-(kp_shift + 16)`` and the
 integral gain is ``s N^2 2^-(ki_shift + 16)``, both in samples of correction per
-sample of offset. The noncoherent slope is about 4096 per sample at 48-sample
-windows with random data. The DTTL slope is about ``12 amp_ref / N``.
+sample of offset. With 48-sample windows and random data the noncoherent slope
+is about 1500 per sample at 60 dB-Hz, 250 at 51.3 dB-Hz and 150 at 48.7 dB-Hz,
+because the window energy that normalizes the error is mostly noise at low
+C/N0. The DTTL slope is about ``12 amp_ref / N`` at high C/N0.
 
 DTTL
 ----
@@ -226,10 +268,14 @@ the signs of I(k) and I(k+1) differ, and then
 
 .. code-block:: text
 
-   e = sat16((gain * (I(k) < 0 ? -M(k) : M(k))) >>> 12)
+   e = sat16((gain * (I(k) < 0 ? -M(k) : M(k)) + 2^11) >>> 12)
 
 Without a transition ``e`` is zero. ``gain`` is the amplitude gain below, so
-``e`` is in units of 1/16 soft-symbol LSB.
+``e`` is in units of 1/16 soft-symbol LSB. The word is rounded because at low
+C/N0 the slope is near one LSB per sample, and the integrator cancels the
+-0.5 LSB mean of a truncated word only with a timing offset. In a 51.3 dB-Hz
+run with truncation the DTTL held a mean error of 2.3 samples, and 0.3 with
+rounding.
 
 Lock metric
 ~~~~~~~~~~~
@@ -255,16 +301,19 @@ Ambiguity resolver
 
 Bi-phase-L always has a transition in mid-symbol and only sometimes at the
 symbol boundary. While lock is asserted, the DTTL transitions are counted
-separately for boundaries after even and after odd half-symbols, over blocks of
-``2 ambig_len`` boundaries. A block is decisive when the two counts differ by
-at least ``ambig_margin``, and its winner is the parity with more transitions
-(even on a tie).
+separately for boundaries after even and after odd half-symbols, in quarters
+of ``ambig_len / 2`` boundaries (an odd ``ambig_len`` is rounded down). After
+every quarter the last four quarters, ``2 ambig_len`` boundaries, form a
+block. A block is decisive when the two counts differ by at least
+``ambig_margin``, and its winner is the parity with more transitions (even on
+a tie). No block is formed until four quarters have been counted.
 
 * Unresolved, a decisive block sets ``mid_parity`` to the winner and asserts
   ``symsync_supervisor_resolved``.
 * Resolved, a decisive block for the other parity drops
-  ``symsync_supervisor_resolved`` and keeps ``mid_parity``. The next decisive
-  block sets both again.
+  ``symsync_supervisor_resolved`` and keeps ``mid_parity``. The quarter
+  history is cleared, so the next resolution rests on a whole block counted
+  after the drop.
 * A block that is not decisive changes nothing.
 
 The margin is set from the hard-decision error probability *p* of one
@@ -281,10 +330,15 @@ At 51.3 dB-Hz (``p = 0.21``) the same rule gives 1024 symbols and a margin of
 
 With constant data (idle fill) every boundary has a transition, both counts
 are equal and no block is decisive. The resolver therefore never resolves on
-idle fill, and a resolution made on random data survives it. A half-symbol slip
-is detected within two blocks, and the symbols delivered in between are
-wrong. Losing lock restarts the block. Leaving SYMBOL_SYNC and DATA_VALID, or a
-DTTL restart, clears the resolution.
+idle fill, and a resolution made on random data survives it.
+
+After a half-symbol slip the first block counted wholly after it ends within
+five quarters, that is ``2.5 ambig_len`` half-symbols, and a mixed block can be
+decisive earlier. Up to ``1.25 ambig_len`` symbols are delivered with the wrong
+pairing before ``symsync_supervisor_resolved`` drops, against two blocks with
+disjoint blocks. The rate of false drops per decision is unchanged, and
+decisions come four times as often. Losing lock clears the quarter history.
+Leaving SYMBOL_SYNC and DATA_VALID, or a DTTL restart, clears the resolution.
 
 Amplitude and soft symbols
 --------------------------
@@ -338,11 +392,15 @@ Energies                         U33                      none         exact
 Timing error, transition ratio   S1.15                    saturates    2^-15, truncated
 Block ratio sum                  S28                      none         2^-15
 Timing error average             S1.23                    none         2^-23, truncated
-Loop integrator and offset       S32, 2^-32 hsym/sample   saturates    2^-32 hsym/sample
+Settle error sum                 S32, Q1.15 units         none         exact
+Settle magnitude sum             U32, Q1.15 units         none         exact
+Settle bound                     U48                      none         exact
+Loop integrator                  S48, 2^-48 hsym/sample   saturates    2^-48 hsym/sample
+Loop offset                      S32, 2^-32 hsym/sample   saturates    2^-32 hsym/sample
 In-phase arms I, M, H            S30 prompt units         saturates    exact
 Arm words                        S20                      saturates    2^arm_shift prompt units
 Amplitude register               U0.24                    saturates    2^-24
-DTTL error word                  S16, 1/16 soft LSB       saturates    truncated
+DTTL error word                  S16, 1/16 soft LSB       saturates    rounded
 Lock metric                      S16.8, 1/16 soft LSB     saturates    truncated
 Soft symbol                      S6, range ±31            saturates    rounded, ±0.5 LSB
 ================================ ======================== ============ ============================
@@ -377,49 +435,71 @@ Strobe to ``symsync_hostif_symbol.valid``           8 cycles
 Noncoherent update, sample *n* closes C             new offset used from sample *n* + 5
 DTTL update, strobe on sample *n*                   new offset used from sample *n* + 2
 Scan decision on the boundary closed at sample *n*  step taken by sample *n* + 5
+Last boundary of a settle block, C closed at *n*     ``timing_settled`` updated by sample *n* + 5
 =================================================== =============================================
 
-Settings at the design point
-----------------------------
+Settings at the design points
+-----------------------------
 
-The first top-level test runs at 216 ksym/s, 3.08 Mchip/s and 60 dB-Hz, with
-48.225 samples per half-symbol. ``arm_shift`` assumes a prompt signal
-amplitude near 2^11 per sample.
+All three points run at 216 ksym/s and 3.08 Mchip/s with 48.225 samples per
+half-symbol (``hsym_rate`` = 89060442). ``arm_shift`` assumes a prompt signal
+amplitude near 2^11 per sample. The loop gains follow the noncoherent slope,
+which falls with C/N0, and the block lengths follow from the error statistics
+given above.
 
-=================== =============== ==============================================
-Field               Value           Note
-=================== =============== ==============================================
-``hsym_rate``       89060442        2 x 216e3 / 20.8333e6 x 2^32
-``timing_kp_shift`` 14              proportional gain about 0.009 per update
-``timing_ki_shift`` 22              integral gain about 3.5e-5 per update
-``dttl_kp_shift``   5               proportional gain about 0.004 per update
-``dttl_ki_shift``   14              integral gain about 8e-6 per update
-``dttl_window``     2               mid-phase window of a quarter half-symbol
-``arm_shift``       4
-``settle_len``      256             half-symbols
-``settle_thresh``   4915            0.15
-``scan_len``        64              half-symbols
-``notrans_len``     512             half-symbols
-``lock_shift``      8
-``lock_thresh``     16              1/16 soft LSB
-``ambig_len``       64              symbols
-``ambig_margin``    16
-``amp_ref``         16              soft LSB
-``amp_shift``       3
-=================== =============== ==============================================
+=================== ========= =========== =========== ==============================
+Field               60 dB-Hz  51.3 dB-Hz  48.7 dB-Hz  Note
+=================== ========= =========== =========== ==============================
+``timing_kp_shift`` 14        16          15
+``timing_ki_shift`` 24        31          29          damping 0.8 to 1.0
+``dttl_kp_shift``   5         8           8
+``dttl_ki_shift``   14        23          23
+``dttl_window``     2         2           2           quarter half-symbol
+``arm_shift``       4         4           4
+``settle_len``      512       8192        16384       boundaries per block
+``settle_thresh``   10890     2723        1604        *z* = 3, 3 and 2.5
+``scan_len``        64        1024        1024
+``notrans_len``     512       16384       16384
+``lock_shift``      8         8           10
+``lock_thresh``     16        4           3           1/16 soft LSB
+``ambig_len``       64        1024        2560        symbols
+``ambig_margin``    16        105         175
+``amp_ref``         16        16          16          soft LSB
+``amp_shift``       3         3           3
+=================== ========= =========== =========== ==============================
+
+At 51.3 dB-Hz the half-symbol error probability is 0.21 and at 48.7 dB-Hz it
+is 0.28, which gives the ``ambig_len`` and ``ambig_margin`` values by the rule
+in the resolver section. At 48.7 dB-Hz the lock metric is small and noisy, so
+it is averaged longer and compared with a lower threshold. Otherwise lock drops
+for a few boundaries now and then, each drop clears the quarter history, and
+the resolver never completes a block. With these settings the noncoherent loop
+settles in 17,000 to 27,000 half-symbols at 51.3 dB-Hz (40 to 60 ms) and in
+33,000 to 48,000 at 48.7 dB-Hz, where it is not yet reliable (see
+Verification). The supervisor timeout for CODE_PULLIN must allow for this.
 
 At 60 ksym/s ``timing_kp_shift``, ``timing_ki_shift`` and ``arm_shift`` are
-16, 22 and 6, and at 30 ksym/s they are 18, 26 and 7. ``notrans_len`` rises to
-4096 and 8192 there to cover the scan.
+16, 22 and 6 at 60 dB-Hz, and at 30 ksym/s they are 18, 26 and 7.
+``notrans_len`` rises to 4096 and 8192 there to cover the scan.
 
 Implementation
 --------------
 
 The unit was synthesized alone in the ASAP7 flow and taken to floorplan with a
-3.0 ns clock and 300 ps of input and output delay. It maps to 26,800 cells
-(3,395 µm²), 2,170 of them flops. Before placement the worst setup slack is
+3.0 ns clock and 300 ps of input and output delay. It mapped to 26,800 cells
+(3,395 µm²), 2,170 of them flops. Before placement the worst setup slack was
 +1.21 ns, on the path from ``hsym_rate`` through the offset clamp of the loop
 filter. Placement and routing were not run.
+
+Those figures predate the settle test, the wider loop integrator, the quarter
+history of the resolver and the shared normalizing shifter, and the flow has
+not been run since. A generic Yosys mapping of the unit alone (``synth
+-flatten`` and ``abc`` to simple gates) gives 22,897 cells with 2,160 flops
+before these changes and 23,819 cells with 2,364 flops after them. The eight
+window components now pass through one shifter as they enter the multiplier,
+and the 128 flops of normalized words are gone. The new logic costs more than
+that saves. The window compares of the NCO still run every cycle, and sharing
+them over the 16-cycle slot remains open.
 
 Verification
 ------------
@@ -429,48 +509,62 @@ prompt stream generated in C++. It holds Bi-phase-L data at a known boundary
 offset with AWGN at the stated C/N0 and a residual carrier before carrier
 lock, and it steps the receive state itself. Every expected value comes from
 the stimulus. Strobe error is the distance in samples from the end of a strobe
-sample to the nearest true boundary. The sign check allows three times the
-coherent BPSK error count plus four standard deviations. All runs below are at
-60 dB-Hz with the design-point settings unless stated.
+sample to the nearest true boundary. The chain tests check that
+``timing_settled`` rises only while the mean error of the last 64 strobes is
+below 0.06 of a half-symbol (2.9 samples at 216 ksym/s), and that this mean
+stays below 0.09 while it is asserted. The mean error after pull-in and in
+DATA_VALID must be below 0.03 of a half-symbol (1.45 samples). The sign check
+allows three times the coherent BPSK error count plus four standard
+deviations. Runs are at 60 dB-Hz with the settings above unless stated.
 
-======================== ==================================== ========= ========= ========== ========= ========
-Test                     Case                                 Settled   Error     DTTL lock  Error      Sign
-                                                              (hsym)    pull-in   and reso-  data       errors
-                                                                        (samples) lution     (samples)  /2000
-                                                                                  (hsym)
-======================== ==================================== ========= ========= ========== ========= ========
-chain_offset_000 to 875  offsets 0 to 7/8 of a half-symbol    340-713   0.28-1.36 192-224    0.56-0.77  1-5
-chain_doppler_60k        +60 kHz before carrier lock          403       0.63      207        0.69       8
-chain_60ksym_doppler     60 ksym/s, +60 kHz                   659       1.78      182        1.31       0
-chain_30ksym_doppler     30 ksym/s, +60 kHz, scan needed      978       1.42      182        1.76       0
-======================== ==================================== ========= ========= ========== ========= ========
+========================== ================================ ========= ======= ======= ======= ======= =========
+Test                       Case                             Settled   Error   Error   Lock,   Error   Sign
+                                                            (hsym)    at rise after   resolve data    errors
+                                                                      (samp.) pull-in (hsym)  (samp.) /2000
+========================== ================================ ========= ======= ======= ======= ======= =========
+chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3092 0.3-2.5 0.3-1.3 193-223 0.5-0.7 1-5
+chain_doppler_60k          +60 kHz before carrier lock      1107      0.72    0.55    200     0.63    7
+chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.63    1.73    182     1.15    0
+chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.62    1.22    182     1.65    0
+chain_51dbhz               51.3 dB-Hz, offset 0.3           26643     0.38    1.12    2139    0.35    287
+chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.77    0.28    2181    0.44    277
+chain_48dbhz               48.7 dB-Hz, offset 0.3           48147     1.42    0.60    5971    0.58    464
+chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4 (xfail)   33811     3.30    0.83    5589    0.27    417
+========================== ================================ ========= ======= ======= ======= ======= =========
 
-======================== ======================================================================
-Test                     Result
-======================== ======================================================================
-idle_fill                no resolution over 40 blocks of idle fill, resolved 178 half-symbols
-                         after random data starts, resolution and signs held through idle fill
-slip_and_restart         a half-symbol slip drops the resolution after 112 half-symbols and it
-                         returns with the right parity, DTTL restart clears lock and resolution
-reset_in_data            outputs quiet during reset in DATA_VALID, lock and correct symbols after
-no_transition            asserted 508 half-symbols into CODE_PULLIN on a carrier without data,
-                         held in CARRIER_SWEEP, cleared below CODE_PULLIN
-======================== ======================================================================
+Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
+and 347 samples), so their limits are larger. Ideal coherent BPSK gives about
+264 sign errors in 2000 symbols at 51.3 dB-Hz and 407 at 48.7 dB-Hz.
 
-Below 60 dB-Hz the design-point settings are not enough, and settings for the
-low C/N0 points are not established yet. The test ``chain_51dbhz`` runs
-51.3 dB-Hz with ``scan_len = 1024``, ``timing_kp_shift = 16``,
-``dttl_kp_shift = 10``, ``ambig_len = 1024`` and ``ambig_margin = 105``, and
-is listed as a known failure. In that run ``timing_settled`` is asserted while
-the noncoherent loop is still 7.5 samples off, because the averaged error
-shrinks with the signal-to-noise ratio. The DTTL then pulls the timing to
-0.97 samples, resolves correctly and makes 292 sign errors in 2000 symbols,
-against 264 expected for ideal coherent BPSK. With other seeds and gains the DTTL
-slipped by a half-symbol or did not resolve within 8000 half-symbols.
+At 51.3 dB-Hz four seeds with these settings pass every check. At 48.7 dB-Hz
+two of four pass. On a third (``chain_48dbhz_offset_400``) the settle test
+passes two blocks while the mean error of the last 64 strobes is 3.3 samples,
+over the 2.9-sample limit, and rises to 4.5 while settled. On the fourth the
+loop has not settled after 70,000 half-symbols. In all of them the DTTL, the
+resolver and the soft symbols meet their checks once they start. The earlier
+fixed threshold declared settled at 7.5 samples at 51.3 dB-Hz.
 
-The bound checker ``apd_symsync_checker`` asserts the strobe spacing (the
-bounds follow from the offset clamp, and the lower one is checked in the DTTL
-states only), the strobe position in the slot, the alternation of ``second``
-while resolved, exactly one symbol 8 cycles after each second-half strobe in
-DATA_VALID and none otherwise, the symmetric saturation, and the states in
-which each level may be asserted.
+========================== ======================================================================
+Test                       Result
+========================== ======================================================================
+idle_fill                  no resolution over 40 blocks of idle fill, resolved 82 half-symbols
+                           after random data starts, resolution and signs held through idle fill
+slip_and_restart           a half-symbol slip drops the resolution after 112 half-symbols (the
+                           bound is 2.5 ``ambig_len`` = 160), it returns with the right parity
+                           128 half-symbols later, and a DTTL restart clears lock and resolution
+reset_in_data              outputs quiet during reset in DATA_VALID, lock and correct symbols after
+no_transition              asserted 508 half-symbols into CODE_PULLIN on a carrier without data, held in
+                           CARRIER_SWEEP, cleared below CODE_PULLIN
+========================== ======================================================================
+
+The bound checker ``apd_symsync_checker`` asserts the strobe spacing in every
+state, between ``2^32 / (1.25 hsym_rate)`` samples and
+``(2^32 + 2 quarter) / (0.75 hsym_rate)`` samples plus two, while the rate is in
+the supported range and unchanged since the previous strobe. With the scan step
+added to the phase instead of subtracted, the lower bound fails during
+CODE_PULLIN in every 216 ksym/s chain test, because a step then ends a
+half-symbol after about 24 samples. It also asserts
+the strobe position in the slot, the alternation of ``second`` while resolved,
+exactly one symbol 8 cycles after each second-half strobe in DATA_VALID and
+none otherwise, the symmetric saturation, and the states in which each level
+may be asserted.

@@ -27,50 +27,56 @@ module apd_symsync_checker
   assign second_strobe = symsync_chain_hsym.valid && symsync_chain_hsym.second;
 
   // STROBE SPACING
-  // The loop offset is clamped to a quarter of hsym_rate, which bounds every
-  // half-symbol. Scan steps shorten half-symbols, so the lower bound holds in
-  // the DTTL states only.
+  // The loop offset is clamped to a quarter of hsym_rate, and a scan step
+  // moves the phase back by at most half a window. Both bounds hold in every
+  // state for a rate in the supported range that has not changed since the
+  // previous strobe.
   longint unsigned samples_q;
   longint unsigned longest;
   longint unsigned shortest;
+  longint unsigned scan_step;
+  logic [HsymRateWidth-1:0] rate_q;
   logic            strobe_seen_q;
-  logic            previous_dttl_q;
+  logic            rate_held;
   logic            previous_second_q;
   logic            resolved_held_q;
 
-  assign longest  = (Turn * 4) / (3 * longint'(hostif_symsync_cfg.hsym_rate) + 1) + 2;
+  assign scan_step = 2 * (((12 * longint'(hostif_symsync_cfg.hsym_rate)) > (64'd1 << 30)) ?
+      (64'd1 << 30) : (12 * longint'(hostif_symsync_cfg.hsym_rate)));
+  assign longest = ((Turn + scan_step) * 4) / (3 * longint'(hostif_symsync_cfg.hsym_rate) + 1) + 2;
   assign shortest = (Turn * 4) / (5 * longint'(hostif_symsync_cfg.hsym_rate) + 1);
+  assign rate_held = strobe_seen_q && (rate_q == hostif_symsync_cfg.hsym_rate) &&
+      (hostif_symsync_cfg.hsym_rate >= (32'd1 << 20)) &&
+      (hostif_symsync_cfg.hsym_rate <= (32'd1 << 28));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       samples_q         <= '0;
       strobe_seen_q     <= 1'b0;
-      previous_dttl_q   <= 1'b0;
+      rate_q            <= '0;
       previous_second_q <= 1'b0;
       resolved_held_q   <= 1'b0;
     end else begin
       if (symsync_chain_hsym.valid) begin
         samples_q         <= '0;
         strobe_seen_q     <= 1'b1;
-        previous_dttl_q   <= dttl_state;
+        rate_q            <= hostif_symsync_cfg.hsym_rate;
         previous_second_q <= symsync_chain_hsym.second;
         resolved_held_q   <= symsync_supervisor_resolved;
       end else if (carrier_symsync_prompt.valid) begin
         samples_q <= samples_q + 1;
       end
+      if (rate_q != hostif_symsync_cfg.hsym_rate) strobe_seen_q <= symsync_chain_hsym.valid;
       if (!symsync_supervisor_resolved) resolved_held_q <= 1'b0;
     end
   end
 
   a_strobe_not_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (strobe_seen_q && (hostif_symsync_cfg.hsym_rate >= (32'd1 << 20)))
-      |-> (samples_q < longest));
+  assert property (@(posedge clk) disable iff (!rst_n) rate_held |-> (samples_q < longest));
 
   a_strobe_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (symsync_chain_hsym.valid && strobe_seen_q && previous_dttl_q && dttl_state)
-      |-> (samples_q + 1 >= shortest));
+    (symsync_chain_hsym.valid && rate_held) |-> (samples_q + 1 >= shortest));
 
   // The $past history is valid only once reset has been released long enough.
   logic [3:0] history_q;

@@ -29,6 +29,7 @@ module apd_symsync
   logic      no_transition;
   logic      timing_run;
   logic      loop_clear;
+  logic      scan_step;
 
   assign state = supervisor_symsync_ctrl.state;
   assign pullin = (state == RxCodePullin);
@@ -39,7 +40,9 @@ module apd_symsync
   assign data_valid = (state == RxDataValid);
   assign dttl_restart = supervisor_symsync_ctrl.dttl_restart;
   assign timing_run = track_range && !no_transition;
-  assign loop_clear = pullin_entry || dttl_restart || !(timing_run || dttl_run);
+  // A scan step also clears the loop, because an integrator charged at the
+  // old position would push against the loop at the new one.
+  assign loop_clear = pullin_entry || dttl_restart || scan_step || !(timing_run || dttl_run);
 
   // Fast reacquisition changes nothing in this unit
   logic unused_fast_reacq;
@@ -61,7 +64,6 @@ module apd_symsync
   window_flags_t                  sample_flags;
   logic                           sample_parity;
   logic signed   [PhaseWidth-1:0] loop_offset;
-  logic                           scan_step;
   logic                           mid_parity;
   hsym_t                          hsym;
 

@@ -19,13 +19,27 @@ module apd_symsync_ambiguity
     output logic [AmbigCountWidth-1:0] count_odd
 );
 
-  // BLOCK COUNTERS
-  logic [  AmbigCountWidth:0] boundary_count_q;
-  logic [AmbigCountWidth-1:0] even_q;
-  logic [AmbigCountWidth-1:0] odd_q;
-  logic [AmbigCountWidth-1:0] even_next;
-  logic [AmbigCountWidth-1:0] odd_next;
+  // QUARTER COUNTERS
+  // A block is decided every quarter block over its last four quarters, so a
+  // parity change is seen within 1.25 blocks instead of two.
+  localparam int unsigned Quarters = 4;
+  localparam int unsigned QuarterWidth = AmbigCountWidth - 1;
+
+  logic [AmbigCountWidth-1:0] boundary_count_q;
+  logic [   QuarterWidth-1:0] even_q;
+  logic [   QuarterWidth-1:0] odd_q;
+  logic [   QuarterWidth-1:0] even_next;
+  logic [   QuarterWidth-1:0] odd_next;
+  logic [   QuarterWidth-1:0] even_part_q      [Quarters];
+  logic [   QuarterWidth-1:0] odd_part_q       [Quarters];
+  logic [AmbigCountWidth-1:0] even_total_q;
+  logic [AmbigCountWidth-1:0] odd_total_q;
+  logic [AmbigCountWidth-1:0] even_window;
+  logic [AmbigCountWidth-1:0] odd_window;
+  logic [                2:0] filled_q;
+  logic                       quarter_end;
   logic                       block_end;
+  logic                       history_clear;
 
   always_comb begin
     even_next = even_q;
@@ -34,14 +48,24 @@ module apd_symsync_ambiguity
     if (boundary_transition && boundary_parity && (odd_q != '1)) odd_next = odd_q + 1'b1;
   end
 
-  assign block_end = boundary_valid && lock && (boundary_count_q + 1'b1 >= {ambig_len, 1'b0});
+  // A quarter is ambig_len / 2 boundaries, so an odd ambig_len is rounded down.
+  logic unused_len_bit;
+  assign unused_len_bit = ambig_len[0];
+
+  assign quarter_end = boundary_valid && lock &&
+      (boundary_count_q + 1'b1 >= {1'b0, ambig_len[AmbigCountWidth-1:1]});
+  assign even_window = even_total_q + AmbigCountWidth'(even_next) -
+      AmbigCountWidth'(even_part_q[Quarters-1]);
+  assign odd_window = odd_total_q + AmbigCountWidth'(odd_next) -
+      AmbigCountWidth'(odd_part_q[Quarters-1]);
+  assign block_end = quarter_end && (filled_q >= 3'(Quarters - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       boundary_count_q <= '0;
       even_q           <= '0;
       odd_q            <= '0;
-    end else if (restart || !active || !lock || block_end) begin
+    end else if (restart || !active || !lock || quarter_end) begin
       boundary_count_q <= '0;
       even_q           <= '0;
       odd_q            <= '0;
@@ -49,6 +73,37 @@ module apd_symsync_ambiguity
       boundary_count_q <= boundary_count_q + 1'b1;
       even_q           <= even_next;
       odd_q            <= odd_next;
+    end
+  end
+
+  // QUARTER HISTORY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q     <= '0;
+      even_total_q <= '0;
+      odd_total_q  <= '0;
+      for (int i = 0; i < Quarters; i++) begin
+        even_part_q[i] <= '0;
+        odd_part_q[i]  <= '0;
+      end
+    end else if (restart || !active || !lock || history_clear) begin
+      filled_q     <= '0;
+      even_total_q <= '0;
+      odd_total_q  <= '0;
+      for (int i = 0; i < Quarters; i++) begin
+        even_part_q[i] <= '0;
+        odd_part_q[i]  <= '0;
+      end
+    end else if (quarter_end) begin
+      if (filled_q < 3'(Quarters)) filled_q <= filled_q + 1'b1;
+      even_total_q   <= even_window;
+      odd_total_q    <= odd_window;
+      even_part_q[0] <= even_next;
+      odd_part_q[0]  <= odd_next;
+      for (int i = 1; i < Quarters; i++) begin
+        even_part_q[i] <= even_part_q[i-1];
+        odd_part_q[i]  <= odd_part_q[i-1];
+      end
     end
   end
 
@@ -62,11 +117,15 @@ module apd_symsync_ambiguity
   logic        [AmbigCountWidth-1:0] count_even_q;
   logic        [AmbigCountWidth-1:0] count_odd_q;
 
-  assign lead = (AmbigCountWidth + 2)'(even_next) - (AmbigCountWidth + 2)'(odd_next);
+  assign lead = (AmbigCountWidth + 2)'(even_window) - (AmbigCountWidth + 2)'(odd_window);
   assign lead_magnitude = lead[AmbigCountWidth+1] ? (AmbigCountWidth + 1)'(-lead) :
       (AmbigCountWidth + 1)'(lead);
   assign decisive = lead_magnitude >= (AmbigCountWidth + 1)'(ambig_margin);
   assign winner = lead[AmbigCountWidth+1];
+
+  // A drop clears the history so that the next resolution rests on a whole
+  // block taken after it.
+  assign history_clear = block_end && decisive && resolved_q && (winner != mid_parity_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,8 +148,8 @@ module apd_symsync_ambiguity
       count_even_q <= '0;
       count_odd_q  <= '0;
     end else if (block_end) begin
-      count_even_q <= even_next;
-      count_odd_q  <= odd_next;
+      count_even_q <= even_window;
+      count_odd_q  <= odd_window;
     end
   end
 

@@ -1,4 +1,4 @@
-// Data-has_transition tracking loop, amplitude gain and soft symbols on the in-phase prompt.
+// Data-transition tracking loop, amplitude gain and soft symbols on the in-phase prompt.
 module apd_symsync_dttl
   import apd_pkg::*;
   import apd_symsync_pkg::*;
@@ -234,7 +234,12 @@ module apd_symsync_dttl
   end
 
   // LOOP ERROR
-  loop_error_t dttl_error_q;
+  // The error word is rounded, because a truncated word carries a mean of
+  // -0.5 LSB that the loop integrator turns into a timing offset.
+  loop_error_t                    dttl_error_q;
+  logic signed [ProductWidth-1:0] product_rounded;
+
+  assign product_rounded = (product_q + ProductWidth'(2048)) >>> 12;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,7 +247,7 @@ module apd_symsync_dttl
     end else begin
       dttl_error_q.valid <= product_valid_q && (product_tag_q == 2'd0) && dttl_run;
       if (product_valid_q && (product_tag_q == 2'd0)) begin
-        dttl_error_q.value <= boundary_transition_q ? metric_saturate(product_q >>> 12) : '0;
+        dttl_error_q.value <= boundary_transition_q ? metric_saturate(product_rounded) : '0;
       end
     end
   end

@@ -14,15 +14,21 @@ module apd_symsync_loop
 );
 
   localparam int unsigned WideWidth = PhaseWidth + 2;
+  localparam int unsigned FractionBits = 16;  // integrator bits below the offset LSB
+  localparam int unsigned IntegratorWidth = PhaseWidth + FractionBits;
+  localparam int unsigned IntegratorWideWidth = IntegratorWidth + 2;
 
-  logic signed [ WideWidth-1:0] limit;
-  logic signed [ WideWidth-1:0] scaled;
-  logic signed [ WideWidth-1:0] proportional_term;
-  logic signed [ WideWidth-1:0] integral_term;
-  logic signed [PhaseWidth-1:0] integrator_q;
-  logic signed [PhaseWidth-1:0] proportional_q;
-  logic signed [PhaseWidth-1:0] offset_q;
-  logic                         update_q;
+  logic signed [          WideWidth-1:0] limit;
+  logic signed [IntegratorWideWidth-1:0] integrator_limit;
+  logic signed [          WideWidth-1:0] scaled;
+  logic signed [IntegratorWideWidth-1:0] integral_scaled;
+  logic signed [          WideWidth-1:0] proportional_term;
+  logic signed [IntegratorWideWidth-1:0] integral_term;
+  logic signed [    IntegratorWidth-1:0] integrator_q;
+  logic signed [          WideWidth-1:0] integrator_whole;
+  logic signed [         PhaseWidth-1:0] proportional_q;
+  logic signed [         PhaseWidth-1:0] offset_q;
+  logic                                  update_q;
 
   function automatic logic signed [PhaseWidth-1:0] clamp(input logic signed [WideWidth-1:0] value,
                                                          input logic signed [WideWidth-1:0] bound);
@@ -31,13 +37,26 @@ module apd_symsync_loop
     return value[PhaseWidth-1:0];
   endfunction
 
-  assign limit  = WideWidth'({2'b00, hsym_rate} >> 2);
+  function automatic logic signed [IntegratorWidth-1:0] clamp_integrator(
+      input logic signed [IntegratorWideWidth-1:0] value,
+      input logic signed [IntegratorWideWidth-1:0] bound);
+    if (value > bound) return IntegratorWidth'(bound);
+    if (value < -bound) return IntegratorWidth'(-bound);
+    return value[IntegratorWidth-1:0];
+  endfunction
+
+  assign limit = WideWidth'({2'b00, hsym_rate} >> 2);
+  assign integrator_limit = IntegratorWideWidth'(limit) <<< FractionBits;
   assign scaled = WideWidth'(error.value) <<< 16;
+  assign integral_scaled = IntegratorWideWidth'(error.value) <<< (16 + FractionBits);
 
   // GAIN SHIFTS
-  logic signed [WideWidth-1:0] proportional_shifted_q;
-  logic signed [WideWidth-1:0] integral_shifted_q;
-  logic                        shifted_valid_q;
+  // The integral term keeps its fraction bits. Truncating it to the offset
+  // LSB would add a steady -0.5 LSB per update at large ki_shift, which the
+  // loop can only cancel with a timing offset of several samples.
+  logic signed [          WideWidth-1:0] proportional_shifted_q;
+  logic signed [IntegratorWideWidth-1:0] integral_shifted_q;
+  logic                                  shifted_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,13 +67,14 @@ module apd_symsync_loop
       shifted_valid_q <= error.valid && !clear;
       if (error.valid) begin
         proportional_shifted_q <= scaled >>> kp_shift;
-        integral_shifted_q     <= scaled >>> ki_shift;
+        integral_shifted_q     <= integral_scaled >>> ki_shift;
       end
     end
   end
 
   assign proportional_term = proportional_shifted_q;
-  assign integral_term = WideWidth'(integrator_q) + integral_shifted_q;
+  assign integral_term = IntegratorWideWidth'(integrator_q) + integral_shifted_q;
+  assign integrator_whole = WideWidth'(integrator_q >>> FractionBits);
 
   // INTEGRATOR AND PROPORTIONAL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,7 +85,7 @@ module apd_symsync_loop
       integrator_q   <= '0;
       proportional_q <= '0;
     end else if (shifted_valid_q) begin
-      integrator_q   <= clamp(integral_term, limit);
+      integrator_q   <= clamp_integrator(integral_term, integrator_limit);
       proportional_q <= clamp(proportional_term, limit);
     end
   end
@@ -85,7 +105,7 @@ module apd_symsync_loop
     end else if (clear) begin
       offset_q <= '0;
     end else if (update_q) begin
-      offset_q <= clamp(WideWidth'(integrator_q) + WideWidth'(proportional_q), limit);
+      offset_q <= clamp(integrator_whole + WideWidth'(proportional_q), limit);
     end
   end
 

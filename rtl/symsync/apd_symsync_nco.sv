@@ -9,7 +9,7 @@ module apd_symsync_nco
     input logic [HsymRateWidth-1:0] hsym_rate,
     input logic [1:0] dttl_window,
     input logic signed [PhaseWidth-1:0] loop_offset,
-    input logic scan_step,  // pulse, step half a window
+    input logic scan_step,  // pulse, step back half a window
     input logic mid_parity,
     output logic sample_valid,  // one cycle after prompt_valid
     output window_flags_t sample_flags,
@@ -54,7 +54,7 @@ module apd_symsync_nco
   logic [PhaseWidth-1:0] increment_q;
   logic [PhaseWidth-1:0] step_q;
   logic                  step_pending_q;
-  logic [  PhaseWidth:0] sum_q;
+  logic [PhaseWidth+1:0] sum_q;  // signed, strobe when 1 to 2 turns
   logic [PhaseWidth-1:0] increment_d;
 
   assign increment_d = hsym_rate - loop_offset;
@@ -81,11 +81,13 @@ module apd_symsync_nco
 
   // Increment and step change only at a sample, so the sum and flags below
   // settle two cycles after it and are stable when the next sample arrives.
+  // The scan step is subtracted, which can only lengthen a half-symbol. A
+  // forward step would end one up to half a half-symbol early.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_q <= '0;
     end else begin
-      sum_q <= {1'b0, phase_q} + {1'b0, increment_q} + {1'b0, step_q};
+      sum_q <= {2'b00, phase_q} + {2'b00, increment_q} - {2'b00, step_q};
     end
   end
 
@@ -112,7 +114,7 @@ module apd_symsync_nco
 
   always_comb begin
     flags_d = '0;
-    flags_d.strobe = sum_q[PhaseWidth];
+    flags_d.strobe = (sum_q[PhaseWidth+1:PhaseWidth] == 2'b01);
     {flags_d.a_in, flags_d.a_last} =
         window_test(phase_q, next_position, a_start_q, {quarter_q, 1'b0});
     {flags_d.b1_in, flags_d.b1_last} =

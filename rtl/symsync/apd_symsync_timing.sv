@@ -130,8 +130,6 @@ module apd_symsync_timing
   logic [4:0] count_q;
 
   logic signed [FormWidth-1:0] form_q[8];  // E, L, S, D as re, im pairs
-  logic signed [WordWidth-1:0] word_q[8];
-  logic [4:0] shift;
 
   logic signed [WordWidth-1:0] mul_a_q;
   logic signed [2*WordWidth-1:0] product;
@@ -235,6 +233,7 @@ module apd_symsync_timing
   // COMMON SHIFT
   logic [FormWidth-2:0] magnitude_any;
   logic [4:0] top_bit;
+  logic [4:0] shift_q;
 
   always_comb begin
     magnitude_any = '0;
@@ -247,19 +246,16 @@ module apd_symsync_timing
     end
   end
 
-  always_comb begin
-    shift = (top_bit > 5'(WordWidth - 2)) ? top_bit - 5'(WordWidth - 2) : '0;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < 8; i++) word_q[i] <= '0;
+      shift_q <= '0;
     end else if (step_q == StepShift) begin
-      for (int i = 0; i < 8; i++) word_q[i] <= WordWidth'(form_q[i] >>> shift);
+      shift_q <= (top_bit > 5'(WordWidth - 2)) ? top_bit - 5'(WordWidth - 2) : '0;
     end
   end
 
   // PRODUCTS
+  // One shifter normalizes the components as they enter the multiplier.
   // Every product is a square, word i goes to energy i / 2.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,7 +266,7 @@ module apd_symsync_timing
       mul_valid_q <= (step_q == StepMultiply) && (count_q < 5'd8);
       if ((step_q == StepMultiply) && (count_q < 5'd8)) begin
         mul_tag_q <= count_q[2:1];
-        mul_a_q   <= word_q[count_q[2:0]];
+        mul_a_q   <= WordWidth'(form_q[count_q[2:0]] >>> shift_q);
       end
     end
   end
@@ -391,35 +387,115 @@ module apd_symsync_timing
     end
   end
 
-  // SETTLING
+  // ERROR AVERAGE
   localparam int unsigned AverageWidth = ErrorWidth + 8;
 
   logic signed [AverageWidth-1:0] average_q;
   logic signed [AverageWidth-1:0] average_step;
   logic signed [  ErrorWidth-1:0] average_value;
-  logic        [            15:0] settle_count_q;
-  logic        [  ErrorWidth-1:0] average_magnitude;
-  logic                           transitions_seen_q;
 
   assign average_step = AverageWidth'((((AverageWidth + 1)'(error_value_q) <<< 8) -
       (AverageWidth + 1)'(average_q)) >>> SettleAverageShift);
   assign average_value = average_q[AverageWidth-1:8];
-  assign average_magnitude = average_value[ErrorWidth-1] ? -average_value : average_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      average_q      <= '0;
-      settle_count_q <= '0;
+      average_q <= '0;
     end else if (restart) begin
-      average_q      <= '0;
-      settle_count_q <= '0;
+      average_q <= '0;
     end else if (boundary_done) begin
       average_q <= average_q + average_step;
-      if (transitions_seen_q && (average_magnitude < settle_thresh)) begin
-        if (settle_count_q != 16'hffff) settle_count_q <= settle_count_q + 16'd1;
-      end else begin
-        settle_count_q <= '0;
-      end
+    end
+  end
+
+  // SETTLE TEST
+  // Over a block the error sum is compared with a fraction of the sum of
+  // error magnitudes, which scales with the noise. At any C/N0 the block then
+  // passes only when the mean error is within a fixed number of its own
+  // standard deviations of zero. Two blocks in a row must pass, so that a
+  // loop overshoot crossing zero inside one block is not taken as settled.
+  localparam int unsigned SumWidth = ErrorWidth + 16;
+  localparam int unsigned ProductWidth = SumWidth + 16;
+
+  logic        [            15:0] settle_count_q;
+  logic signed [    SumWidth-1:0] error_sum_q;
+  logic        [    SumWidth-1:0] magnitude_sum_q;
+  logic signed [    SumWidth-1:0] error_sum_next;
+  logic        [    SumWidth-1:0] magnitude_sum_next;
+  logic        [  ErrorWidth-1:0] error_magnitude;
+  logic        [    SumWidth-1:0] sum_magnitude_q;
+  logic        [    SumWidth-1:0] magnitude_total_q;
+  logic        [ProductWidth-1:0] bound_q;
+  logic        [             4:0] multiply_count_q;
+  logic                           multiply_busy_q;
+  logic                           settle_end;
+  logic        [             1:0] settle_pass_q;
+  logic                           transitions_seen_q;
+  logic                           scan_step_q;
+
+  assign error_magnitude = error_value_q[ErrorWidth-1] ? -error_value_q : error_value_q;
+  assign error_sum_next = error_sum_q + SumWidth'(error_value_q);
+  assign magnitude_sum_next = magnitude_sum_q + SumWidth'(error_magnitude);
+  assign settle_end = boundary_done && (settle_count_q + 16'd1 >= settle_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q  <= '0;
+      error_sum_q     <= '0;
+      magnitude_sum_q <= '0;
+    end else if (restart || scan_step_q || settle_end) begin
+      settle_count_q  <= '0;
+      error_sum_q     <= '0;
+      magnitude_sum_q <= '0;
+    end else if (boundary_done) begin
+      settle_count_q  <= settle_count_q + 16'd1;
+      error_sum_q     <= error_sum_next;
+      magnitude_sum_q <= magnitude_sum_next;
+    end
+  end
+
+  // Bound settle_thresh * magnitude sum, one multiplier bit per cycle from the top
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_magnitude_q   <= '0;
+      magnitude_total_q <= '0;
+      bound_q           <= '0;
+      multiply_count_q  <= '0;
+      multiply_busy_q   <= 1'b0;
+    end else if (restart || scan_step_q) begin
+      multiply_busy_q <= 1'b0;
+    end else if (settle_end) begin
+      sum_magnitude_q   <= error_sum_next[SumWidth-1] ? SumWidth'(-error_sum_next) :
+          SumWidth'(error_sum_next);
+      magnitude_total_q <= magnitude_sum_next;
+      bound_q <= '0;
+      multiply_count_q <= 5'd15;
+      multiply_busy_q <= 1'b1;
+    end else if (multiply_busy_q) begin
+      bound_q <= (bound_q << 1) +
+          (settle_thresh[multiply_count_q[3:0]] ? ProductWidth'(magnitude_total_q) : '0);
+      multiply_count_q <= multiply_count_q - 5'd1;
+      if (multiply_count_q == 5'd0) multiply_busy_q <= 1'b0;
+    end
+  end
+
+  logic settle_decide_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_decide_q <= 1'b0;
+    end else begin
+      settle_decide_q <= multiply_busy_q && (multiply_count_q == 5'd0) && !restart && !scan_step_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_pass_q <= '0;
+    end else if (restart || scan_step_q) begin
+      settle_pass_q <= '0;
+    end else if (settle_decide_q) begin
+      settle_pass_q <= {settle_pass_q[0], ({sum_magnitude_q, 16'd0} <= bound_q)};
     end
   end
 
@@ -431,7 +507,6 @@ module apd_symsync_timing
   logic signed [BlockSumWidth-1:0] block_next;
   logic        [             16:0] notrans_count_q;
   logic                            notrans_q;
-  logic                            scan_step_q;
   logic                            block_end;
   logic                            block_has_transitions;
 
@@ -482,7 +557,7 @@ module apd_symsync_timing
 
   assign timing_error = timing_error_q;
   assign scan_step = scan_step_q;
-  assign settled = track_range && (settle_count_q >= settle_len);
+  assign settled = track_range && (&settle_pass_q) && transitions_seen_q;
   assign no_transition = notrans_q && track_range;
   assign error_average = average_value;
 

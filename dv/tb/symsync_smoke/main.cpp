@@ -63,13 +63,13 @@ class Packer {
 struct Config {
   uint32_t hsym_rate;
   int timing_kp_shift = 14;
-  int timing_ki_shift = 22;
+  int timing_ki_shift = 24;
   int dttl_kp_shift = 5;
   int dttl_ki_shift = 14;
   int dttl_window = 2;
   int arm_shift = 4;
-  int settle_len = 256;
-  int settle_thresh = 4915;
+  int settle_len = 512;
+  int settle_thresh = 10890;
   int scan_len = 64;
   int notrans_len = 512;
   int lock_shift = 8;
@@ -298,6 +298,8 @@ class Bench {
     double error = end - stimulus_->boundary(index);
     ++strobes_;
     last_error_ = error;
+    recent_.push_back(std::fabs(error));
+    if (recent_.size() > 64) recent_.pop_front();
     if (measure_) {
       error_sum_ += std::fabs(error);
       error_max_ = std::max(error_max_, std::fabs(error));
@@ -340,18 +342,25 @@ class Bench {
       return static_cast<uint64_t>((full >> low) & ((1ull << width) - 1));
     };
     std::printf("%s n=%ld gain=%llu lock=%d terr=%d even=%llu odd=%llu par=%llu settled=%d "
-                "notr=%d lk=%d res=%d last_err=%.2f\n",
+                "notr=%d lk=%d res=%d last_err=%.2f recent=%.2f\n",
                 label, sample_, static_cast<unsigned long long>(bits(57, 16)),
                 static_cast<int16_t>(bits(41, 16)), static_cast<int16_t>(bits(25, 16)),
                 static_cast<unsigned long long>(bits(13, 12)),
                 static_cast<unsigned long long>(bits(1, 12)),
                 static_cast<unsigned long long>(bits(0, 1)), settled(), no_transition(), lock(),
-                resolved(), last_error_);
+                resolved(), last_error_, recent_error());
   }
 
   void run_halves(double halves) {
     long count = static_cast<long>(halves * stimulus_->half_length());
     for (long i = 0; i < count; ++i) slot();
+  }
+
+  // Mean |strobe error| over the last 64 strobes.
+  double recent_error() const {
+    double sum = 0;
+    for (double e : recent_) sum += e;
+    return recent_.empty() ? 0.0 : sum / recent_.size();
   }
 
   bool settled() const { return dut_->symsync_supervisor_timing_settled; }
@@ -380,6 +389,7 @@ class Bench {
   bool check_second_ = false;
   long second_checked_ = 0, second_wrong_ = 0;
   std::deque<long> pending_;
+  std::deque<double> recent_;
   long symbols_ = 0, symbol_errors_ = 0, symbol_gaps_ = 0, symbol_unexpected_ = 0;
   long symbol_range_errors_ = 0, last_symbol_ = -1;
   double magnitude_sum_ = 0;
@@ -416,17 +426,28 @@ void test_chain(double symbol_rate, double offset, double cn0, double doppler, u
   // NONCOHERENT PULL-IN
   bench.enter(kCodePullin);
   long settle_sample = -1;
-  long limit = static_cast<long>(4000 * stimulus.half_length());
+  double settle_error = 0;
+  double settled_worst = 0;
+  long limit = static_cast<long>(arg_double("pullin", 4000) * stimulus.half_length());
   bool no_transition_seen = false;
   while (bench.sample() < limit) {
     bench.slot();
     no_transition_seen |= bench.no_transition();
-    if (bench.settled() && settle_sample < 0) settle_sample = bench.sample();
+    if (bench.settled() && settle_sample < 0) {
+      settle_sample = bench.sample();
+      settle_error = bench.recent_error();
+    }
+    if (bench.settled()) settled_worst = std::max(settled_worst, bench.recent_error());
     if (bench.sample() % 4800 == 0) bench.trace("pullin");
   }
   check(!no_transition_seen, "no_transition stays low with data", no_transition_seen);
   check(settle_sample >= 0, "timing_settled in CODE_PULLIN (half-symbols)",
         settle_sample / stimulus.half_length());
+  // Settled must not be declared, or held, while the timing is far off.
+  check(settle_sample >= 0 && settle_error < 2.0 * max_error,
+        "mean |strobe error| when settled rises (samples)", settle_error);
+  check(settled_worst < 3.0 * max_error, "worst mean |strobe error| while settled (samples)",
+        settled_worst);
   bench.measure_ = true;
   bench.run_halves(400);
   bench.measure_ = false;
@@ -548,8 +569,10 @@ void test_slip(const Config& config, double cn0, uint32_t seed) {
   long start = bench.sample();
   long limit = start + static_cast<long>(8 * 128 * stimulus.half_length());
   while (bench.resolved() && bench.sample() < limit) bench.slot();
-  check(!bench.resolved(), "resolution dropped after a slip (half-symbols)",
-        (bench.sample() - start) / stimulus.half_length());
+  // The first whole window after the slip ends within five quarter blocks.
+  double drop_halves = (bench.sample() - start) / stimulus.half_length();
+  check(!bench.resolved() && drop_halves <= 2.5 * config.ambig_len + 4,
+        "resolution dropped after a slip (half-symbols)", drop_halves);
   bench.enter(kSymbolSync);
   start = bench.sample();
   limit = start + static_cast<long>(8 * 128 * stimulus.half_length());
