@@ -1,0 +1,266 @@
+Interface
+=========
+
+Apeldoorn-DSSS takes 12-bit IF samples from an ADC, drives the VGA gain word, and delivers
+6-bit soft symbols on an AXI4-Stream master. Software configures and watches the receiver
+through an APB4 slave and one level interrupt. Everything runs on one clock, and all ports
+except ``rst_n`` and ``tick`` are synchronous to it.
+
+This document gives the numbers at the ports and registers. The fixed-point formats of the
+configuration fields are given in the unit documents, and the register tables below name the
+section for each field.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock and ADC sample clock, 333.33 MHz (3.0 ns)
+   * - ``rst_n``
+     - in
+     - 1
+     - Hardware reset, active low, asynchronous assertion. Release is synchronized inside.
+   * - ``adc_sample``
+     - in
+     - 12
+     - Signed IF sample, one per cycle
+   * - ``vga_gain``
+     - out
+     - 8
+     - VGA gain word, gain in dB is 0.25 (word - 128)
+   * - ``apb_paddr``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Accepted and ignored. Every access has the same rights.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - High only in the access phase
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error response, high only together with ``apb_pready``
+   * - ``axis_tvalid``
+     - out
+     - 1
+     - Soft symbol on offer
+   * - ``axis_tready``
+     - in
+     - 1
+     - Sink accepts
+   * - ``axis_tdata``
+     - out
+     - 8
+     - Soft symbol, two's complement 6-bit value sign-extended to 8 bits
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled cause is pending
+   * - ``tick``
+     - in
+     - 1
+     - Asynchronous time tick. Its rising edge latches the unit status snapshot.
+
+Clocking
+--------
+
+There is a single clock domain. ``tick`` passes a two-flop synchronizer and must stay high and
+low for at least two ``clk`` cycles each. Its rising edge takes effect three cycles after it
+reaches the pin. The other inputs are sampled on the rising edge of ``clk``, and the outputs
+change only after it.
+
+Resets
+------
+
+The hardware reset ``rst_n`` resets everything. The soft reset (``CTRL.SOFT_RESET``) resets the
+receive chain only, that is the front end, code generator, acquisition engine, code loop,
+carrier recovery, symbol synchronizer and supervisor. The host interface keeps all its registers
+through a soft reset.
+
+A write of 1 to ``CTRL.SOFT_RESET`` raises the soft reset in the cycle after the write, for 16
+cycles. The chain reset asserts at once and releases two cycles after the soft reset drops,
+through the chain reset synchronizer. The chain is therefore held for 18 cycles.
+``CTRL.SOFT_RESET`` reads 1 from the cycle after the write until the cycle after the chain
+leaves reset. A write of 1 while it reads 1 has no effect. When the chain leaves reset with ``CTRL.ENABLE`` set, the
+supervisor goes from IDLE to AGC_SETTLE and acquisition restarts from the beginning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Port
+     - ``rst_n`` low
+     - Soft reset
+   * - ``adc_sample``
+     - Ignored
+     - Ignored while the chain is held
+   * - ``vga_gain``
+     - Front-end reset value
+     - Front-end reset value while the chain is held
+   * - APB
+     - ``apb_pready`` and ``apb_pslverr`` low, ``apb_prdata`` zero. A transfer in progress is
+       abandoned. Registers return to their reset values.
+     - Served normally. ``RX_STATE`` and ``RX_EVENTS`` read the chain reset values, and a
+       snapshot taken then holds the reset status of the units.
+   * - AXI4-Stream
+     - ``axis_tvalid`` low, ``axis_tdata`` zero, FIFO empty
+     - A beat on offer stays on offer, unchanged, until ``axis_tready``. Every other FIFO entry
+       is discarded, and no symbol enters until the supervisor reaches DATA_VALID again.
+   * - ``irq``
+     - Low, every cause and enable cleared
+     - Unchanged. Lock changes caused by the soft reset set no cause.
+   * - ``tick``
+     - Ignored
+     - Takes effect as usual
+
+``rst_n`` reaches the host interface and the chain through two-flop reset synchronizers. After
+``rst_n`` rises, ``apb_pready`` stays low up to and including the third rising edge of ``clk``.
+An access phase that starts earlier is stretched by wait states and then completes normally, so
+an access phase in the first cycle after the release gets three wait states. No port accepts a
+transfer while the logic behind it is in reset. The stream master offers nothing new then,
+because symbols enter the FIFO only while the chain is out of reset and in DATA_VALID.
+
+APB4 slave
+----------
+
+Every access completes with zero wait states, apart from those that start within three cycles of
+the release of ``rst_n`` (see Resets). Read data and the error response are taken from the
+register state in the setup phase, the cycle before ``apb_penable`` rises. A write takes effect
+at the clock edge that ends its access phase, so the next transfer already reads the new value.
+
+``apb_pslverr`` is returned for an address that maps no register (read or write) and for a write
+to a read-only register. Such a write changes nothing, and such a read returns zero. Reads of
+the write-only ``APPLY`` register return zero with no error.
+
+Byte strobes work per lane. A lane whose strobe is low keeps its old value in a read-write
+register, and it counts as zero in a write-one-to-clear or write-one-to-act field. A write with
+no strobe set completes without error and changes nothing. Reserved bits read zero and ignore
+writes.
+
+Register map
+------------
+
+Access types are RO (read-only), RW (read-write), W1C (write one to clear), W1S (write one to
+start an action, reads back status) and WO (write-only, reads zero). The class column marks
+structural fields (S) and run-time fields (R), which differ under apply. The tables below are
+generated from the register table in sw/gen_regs.py, which also writes the C header
+sw/include/apd_regs.h.
+
+.. include:: interface_registers.rst
+
+The meaning and format of each status field is given in the unit document named in its row. The
+snapshot is taken at the synchronized rising edge of ``tick`` and at a write of 1 to
+``CTRL.SNAPSHOT``, and it reads zero until the first one. ``RX_EVENTS``, ``RX_STATE``,
+``FIFO_STATUS`` and the counters read live values.
+
+The shadow set lies at 0x100 to 0x28C and is read-write. The active set, which the units use,
+reads back at the same address plus 0x400 (0x500 to 0x68C) and is read-only. Both sets reset to
+the values in the table, which are the design-point settings of the unit documents for
+216 ksym/s, 3.08 Mchip/s with a 1023-chip Gold code and an IF of 80 MHz. Where a unit lists
+settings for several signal levels (carrier recovery, symbol synchronizer), the reset takes
+the 60 dB-Hz column. With these values the receiver acquires after a single write of
+``CTRL.ENABLE`` when the signal is strong and within 4 kHz of the nominal carrier. Weaker
+signals and the full Doppler range need the other columns, written before the enable. Fields
+that are split over two registers (``chip_rate``, ``bin_step``) are applied together, because an
+apply copies the whole set.
+
+Apply
+-----
+
+Writes to the shadow set change nothing in the receiver. A write of 1 to ``APPLY`` bit 0 copies
+the whole shadow set to the active set at the clock edge that ends the write's access phase, and
+the units see the new values from the next cycle. Each unit takes a run-time field at its own
+next boundary (a dwell, a loop update or a half-symbol), as its document describes.
+
+An apply is refused whole when any structural field differs between the shadow and the active
+set and the receive state is not IDLE. A refused apply copies nothing, not even the run-time
+fields, and sets ``IRQ_STATUS.APPLY_ERROR``. The shadow set keeps the written values, so
+software can clear ``CTRL.ENABLE``, wait for ``RX_STATE.STATE`` to read IDLE, and apply again.
+The receive state in the access cycle of the ``APPLY`` write decides. During a soft reset the
+supervisor is held in IDLE, and structural changes are accepted then.
+
+Interrupt
+---------
+
+Each cause sets its bit in ``IRQ_STATUS``, which stays set until software writes 1 to it.
+``irq`` is a register output. It is high when some bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE`` as they read in the same cycle. A cause raised in cycle n is therefore visible in
+``IRQ_STATUS`` and on ``irq`` from cycle n + 1. Lock changes, dropouts, timeouts, the
+no-transition flag and search wraps are not recorded while the chain is in reset or during the
+soft reset pulse.
+
+Soft-symbol stream
+------------------
+
+Each soft symbol from the symbol synchronizer enters a 16-entry FIFO if the supervisor state in
+the same cycle is DATA_VALID. A symbol that arrives at an empty FIFO in cycle n is offered on
+the AXI4-Stream master from cycle n + 1. ``axis_tdata`` carries the 6-bit soft value of
+doc/symsync.rst, section Amplitude and soft symbols, sign-extended to 8 bits. Once
+``axis_tvalid`` is high, it and ``axis_tdata`` hold until a cycle with ``axis_tready`` high.
+``tlast``, ``tkeep`` and ``tuser`` are not provided.
+
+When a symbol arrives and the FIFO holds 16 symbols with none leaving in that cycle, the new
+symbol is dropped, ``OVERFLOW_COUNT`` counts it, and ``IRQ_STATUS.OVERFLOW`` is set. The symbols
+already in the FIFO are kept.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - Shadow write and apply
+     - The APB carries one transfer at a time, so they never share a cycle. An apply copies
+       all shadow writes completed before it.
+   * - Apply and a change of the receive state
+     - The state in the apply's access cycle decides.
+   * - W1C of a cause and a new occurrence of it in the same cycle
+     - The bit stays set.
+   * - ``IRQ_ENABLE`` write and a new cause in the same cycle
+     - Both take effect, and ``irq`` follows from the next cycle.
+   * - Soft reset while a beat is on offer
+     - The beat stays on offer unchanged until accepted. The rest of the FIFO is discarded.
+   * - Symbol arrival while the FIFO is full and the head is accepted
+     - The symbol is written, with no overflow.
+   * - Counter clear and a counted event in the same cycle
+     - The clear wins and the event is not counted.
+   * - ``CTRL.SNAPSHOT`` write and a ``tick`` edge in the same cycle
+     - One snapshot is taken, and ``IRQ_STATUS.TICK`` is set.
+   * - ``CTRL`` write with ``ENABLE`` 0 and ``SOFT_RESET`` 1
+     - Both act. The chain restarts in IDLE and stays there.
+   * - Access in the first cycle after ``rst_n`` is released
+     - One wait state, then normal completion.
+   * - Access while the soft reset runs
+     - Normal completion.

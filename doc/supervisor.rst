@@ -1,0 +1,366 @@
+Supervisor
+==========
+
+The supervisor (``apd_supervisor``) owns the receive state. The units report their events on
+``chain_supervisor_events``, and the supervisor broadcasts the state on
+``supervisor_chain_ctrl``. Each unit decodes its mode from that state. The supervisor also
+watches the three lock indications for dropouts and times out the waiting states, so the
+receiver recovers without help from software.
+
+The block is small and runs every cycle. All its outputs come from flops. A change of an input
+in cycle n is seen at the outputs in cycle n + 1.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 22 42
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - Clock and chain reset (held during a soft reset)
+   * - ``hostif_supervisor_ctrl``
+     - in
+     - ``host_ctrl_t``
+     - ``enable`` from ``CTRL.ENABLE``
+   * - ``hostif_supervisor_cfg``
+     - in
+     - ``supervisor_cfg_t``
+     - Timeouts and dropout settings
+   * - ``chain_supervisor_events``
+     - in
+     - ``events_t``
+     - Unit events, pulses and levels
+   * - ``symsync_supervisor_hsym``
+     - in
+     - ``hsym_t``
+     - Half-symbol strobe, counts the evaluation intervals
+   * - ``supervisor_chain_ctrl``
+     - out
+     - ``sup_ctrl_t``
+     - State, ``entry``, ``dttl_restart``, ``fast_reacq``
+   * - ``supervisor_hostif_status``
+     - out
+     - ``supervisor_status_t``
+     - State, dropout and timeout pulses, sticky no-transition flag
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 22 16 36
+
+   * - Code
+     - State
+     - Lock watched for dropouts
+     - Timeout field
+     - Waits for
+   * - 0
+     - IDLE
+     - none
+     - none
+     - ``enable``
+   * - 1
+     - AGC_SETTLE
+     - none
+     - ``timeout_agc``
+     - ``agc_settled``
+   * - 2
+     - PN_SEARCH
+     - none
+     - none
+     - ``acq_detect``
+   * - 3
+     - PN_VERIFY
+     - none
+     - none
+     - ``acq_verified`` or ``acq_verify_fail``
+   * - 4
+     - CODE_PULLIN
+     - PN
+     - ``timeout_pullin``
+     - ``code_settled`` and half-symbol timing
+   * - 5
+     - CARRIER_SWEEP
+     - PN
+     - ``timeout_sweep``
+     - ``carrier_prelock``
+   * - 6
+     - CARRIER_VERIFY
+     - PN
+     - ``timeout_cverify``
+     - ``carrier_lock``
+   * - 7
+     - CARRIER_TRACK
+     - PN, carrier
+     - ``timeout_ctrack``
+     - ``carrier_settled``
+   * - 8
+     - SYMBOL_SYNC
+     - PN, carrier
+     - ``timeout_symsync``
+     - ``symbol_lock`` and ``ambiguity_resolved``
+   * - 9
+     - DATA_VALID
+     - PN, carrier, symbol
+     - none
+     - nothing, it holds until a dropout or a disable
+
+``entry`` is high in the first cycle of each state, including a state entered again by its
+timeout, and in the first cycle after reset. The one exception is the SYMBOL_SYNC timeout
+described below. ``fast_reacq`` is always 0. Fast reacquisition from the stored code phase and
+Doppler is a later feature, and until it is built each pass runs the full sequence.
+
+Transitions
+-----------
+
+The next state is decided each cycle from the current state and the inputs of that cycle, in the
+order of the table. The first row that applies wins. A clear ``enable`` comes first in all
+states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 18 20
+
+   * - From
+     - Condition, in priority order
+     - To
+     - Status
+   * - any but IDLE
+     - ``enable`` clear
+     - IDLE
+     -
+   * - IDLE
+     - ``enable`` set
+     - AGC_SETTLE
+     -
+   * - AGC_SETTLE
+     - ``agc_settled``
+     - PN_SEARCH
+     -
+   * -
+     - timeout
+     - AGC_SETTLE again
+     - timeout
+   * - PN_SEARCH
+     - ``acq_detect``
+     - PN_VERIFY
+     -
+   * - PN_VERIFY
+     - ``acq_verified``
+     - CODE_PULLIN
+     -
+   * -
+     - ``acq_verify_fail``
+     - PN_SEARCH
+     -
+   * - CODE_PULLIN
+     - PN dropout
+     - PN_SEARCH
+     - dropout
+   * -
+     - ``code_settled`` and (``timing_settled`` or ``timing_no_transition``)
+     - CARRIER_SWEEP
+     -
+   * -
+     - timeout
+     - timeout target
+     - timeout
+   * - CARRIER_SWEEP
+     - PN dropout
+     - PN_SEARCH
+     - dropout
+   * -
+     - ``carrier_prelock``
+     - CARRIER_VERIFY
+     -
+   * -
+     - timeout
+     - timeout target
+     - timeout
+   * - CARRIER_VERIFY
+     - PN dropout
+     - PN_SEARCH
+     - dropout
+   * -
+     - ``carrier_lock``
+     - CARRIER_TRACK
+     -
+   * -
+     - ``carrier_prelock`` clear
+     - CARRIER_SWEEP
+     -
+   * -
+     - timeout
+     - timeout target
+     - timeout
+   * - CARRIER_TRACK
+     - PN dropout
+     - PN_SEARCH
+     - dropout
+   * -
+     - carrier dropout
+     - CARRIER_SWEEP
+     - dropout
+   * -
+     - ``carrier_settled``
+     - SYMBOL_SYNC
+     -
+   * -
+     - timeout
+     - timeout target
+     - timeout
+   * - SYMBOL_SYNC
+     - PN dropout
+     - PN_SEARCH
+     - dropout
+   * -
+     - carrier dropout
+     - CARRIER_SWEEP
+     - dropout
+   * -
+     - ``symbol_lock`` and ``ambiguity_resolved``
+     - DATA_VALID
+     -
+   * -
+     - timeout
+     - timeout target
+     - timeout
+   * - DATA_VALID
+     - PN dropout
+     - PN_SEARCH
+     - dropout
+   * -
+     - carrier dropout
+     - CARRIER_SWEEP
+     - dropout
+   * -
+     - symbol dropout, or ``ambiguity_resolved`` clear
+     - SYMBOL_SYNC
+     - dropout
+
+A forward move is always a single step, and each backward move lands on IDLE, PN_SEARCH,
+CARRIER_SWEEP or SYMBOL_SYNC. The ``dropout`` and ``timeout`` status bits are one-cycle pulses
+in the first cycle of the new state. A dropout or timeout that loses against a clear ``enable``
+is not reported.
+
+CODE_PULLIN leaves on ``timing_no_transition`` as well as on ``timing_settled``. A PN-spread
+carrier without data has no transitions, and the half-symbol timing loop cannot settle. The
+sweep then runs with free-running windows. Such a carrier keeps PN and carrier lock, times out
+in SYMBOL_SYNC again and again, and never reaches DATA_VALID.
+
+The resolver filters its decision itself. A clear ``ambiguity_resolved`` in DATA_VALID therefore
+acts at once and is reported as a dropout.
+
+Timeouts
+--------
+
+The timeout fields count units of 2\ :sup:`16` cycles (196.6 µs). A prescaler restarts with each
+entry. With a field value L the timeout fires in the last cycle of the first L x 2\ :sup:`16`
+cycles of the state, and the new state starts L x 2\ :sup:`16` cycles after the entry. A value
+of 0 disables the timeout of that state. A field changed by an apply in mid-state takes effect
+at once, and a limit that is already passed fires at the next prescaler wrap.
+
+A timeout returns to the first state whose own lock is missing and never goes back past a lock
+that still holds. The target is found in this order:
+
+1. PN_SEARCH, if the state is CODE_PULLIN or later and ``pn_lock`` is clear.
+2. CARRIER_SWEEP, if the state is CARRIER_TRACK or later and ``carrier_lock`` is clear.
+3. CARRIER_SWEEP, if the state is CARRIER_VERIFY.
+4. Otherwise the same state, entered again with ``entry`` high.
+
+A SYMBOL_SYNC timeout always pulses ``dttl_restart`` for one cycle and sets the sticky
+no-transition flag (``supervisor_hostif_status.notrans_flag``). When the target is SYMBOL_SYNC
+itself, the state is kept with ``entry`` low. The DTTL restarts and the other units carry on
+undisturbed. The flag is cleared on the entry into IDLE or DATA_VALID.
+
+Dropouts
+--------
+
+A lock indication is checked at each half-symbol strobe in the states that watch it (see the
+state table). PN lock is watched from the cycle after the entry into CODE_PULLIN, because
+acquisition raises it in that cycle. Evaluation intervals of ``eval_len`` strobes start with the
+first strobe in a watching state. An interval counts as missing when the lock was clear at all
+strobes in it, and ``dropout_count`` missing intervals in a row make a dropout. A dropout is
+declared at the strobe that ends the last of those intervals, and the state changes in the next
+cycle. When several locks drop together, the earliest state wins (PN before carrier before
+symbol).
+
+A lock that is clear from one strobe on is therefore lost after at least ``dropout_count`` x
+``eval_len`` and at most (``dropout_count`` + 1) x ``eval_len`` - 1 strobes. A value of 0 in
+either field behaves as 1. A shorter ``eval_len`` applied in mid-interval ends that interval at
+the next strobe.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Field
+     - Bits
+     - Design point
+     - Reason
+   * - ``timeout_agc``
+     - 16
+     - 64
+     - 12.6 ms, far above the 98 µs settle window of the front end
+   * - ``timeout_pullin``
+     - 16
+     - 1024
+     - 201 ms, several time constants of the 18 Hz pull-in code loop
+   * - ``timeout_sweep``
+     - 16
+     - 16384
+     - 3.2 s, longer than a full triangle of 2 s at 120 kHz/s over 120 kHz
+   * - ``timeout_cverify``
+     - 16
+     - 256
+     - 50 ms, above the 2.4 ms short and 19 ms long dumps
+   * - ``timeout_ctrack``
+     - 16
+     - 512
+     - 101 ms, above the 9.5 ms settle time of the narrow carrier loop
+   * - ``timeout_symsync``
+     - 16
+     - 1024
+     - 201 ms for DTTL lock and ambiguity resolution
+   * - ``eval_len``
+     - 16
+     - 432
+     - One evaluation interval is 1 ms at 216 ksym/s
+   * - ``dropout_count``
+     - 8
+     - 4
+     - A lock missing for 4 to 5 ms is a dropout
+
+Verification notes
+------------------
+
+The bound checker ``dv/checkers/apd_supervisor_checker.sv`` holds the concurrent properties:
+IDLE is left only with ``enable``, a clear ``enable`` reaches IDLE in one cycle, forward moves
+are single steps, backward moves land only on the four targets above, DATA_VALID is entered only
+with symbol lock and a resolved ambiguity and left only on a dropout or a disable, the sweep is
+entered only from CODE_PULLIN or later, and ``entry`` marks each state change. For each lock it
+counts the strobes at which the lock has been missing in a watching state and asserts that the
+count never reaches (``dropout_count`` + 1) x ``eval_len`` - 1 while the state still watches
+that lock.
+
+The formal harness ``dv/formal/apd_supervisor_formal.sv`` states the same properties as single
+clocked expressions for SymbiYosys (``dv/formal/apd_supervisor.sby``). It shortens the timeout
+unit to 4 cycles through the ``PrescaleLog2`` parameter and limits ``eval_len`` and
+``dropout_count`` to 1 to 3 and the timeouts to 0 to 2, held constant after reset. The ``prove``
+task (abc pdr) proves all properties unbounded. The ``bmc`` task checks them to depth 24, and
+the ``cover`` task reaches DATA_VALID, a dropout out of DATA_VALID, a SYMBOL_SYNC timeout and a
+sweep opened without data transitions.
+
+The tasks run from the repository root, for example with ``sby -f dv/formal/apd_supervisor.sby
+prove``. There is no make target for them yet.

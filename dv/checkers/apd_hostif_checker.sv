@@ -1,0 +1,163 @@
+// APB, stream, FIFO and interrupt assertions on the host interface.
+module apd_hostif_checker
+  import apd_pkg::*;
+#(
+    parameter int unsigned FifoDepth = 16,
+    parameter int unsigned FifoCountWidth = $clog2(FifoDepth) + 1,
+    parameter int unsigned IrqCauses = 11
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      chain_rst_n,
+    // APB4
+    input logic [  ApbAddrWidth-1:0] apb_paddr,
+    input logic                      apb_psel,
+    input logic                      apb_penable,
+    input logic                      apb_pwrite,
+    input logic [  ApbDataWidth-1:0] apb_pwdata,
+    input logic [  ApbStrbWidth-1:0] apb_pstrb,
+    input logic                      apb_pready,
+    input logic                      apb_pslverr,
+    // STREAM
+    input logic                      axis_tvalid,
+    input logic                      axis_tready,
+    input logic [ AxisDataWidth-1:0] axis_tdata,
+    // INTERNALS
+    input logic                      fifo_push,
+    input logic                      fifo_pop,
+    input logic                      fifo_flush,
+    input logic [FifoCountWidth-1:0] fifo_count,
+    input logic [     IrqCauses-1:0] irq_status,
+    input logic [     IrqCauses-1:0] irq_enable,
+    input logic                      irq
+);
+
+  // APB PROTOCOL
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  // Master obligations, checked so that a broken bench shows up here and not as a design fault
+  a_access_follows_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  // Write data and strobes only matter in writes
+  logic [ApbAddrWidth+ApbDataWidth+ApbStrbWidth:0] request;
+  logic                                            setup_or_wait;
+  logic                                            stalled;
+
+  assign request = {apb_paddr, apb_pwrite, apb_pwrite ? {apb_pwdata, apb_pstrb} : '0};
+  assign setup_or_wait = apb_psel && !(apb_penable && apb_pready);
+  assign stalled = axis_tvalid && !axis_tready;
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_or_wait |=> $stable(request));
+
+  // AXI4-STREAM
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> axis_tvalid);
+
+  a_tdata_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> $stable(axis_tdata));
+
+  // No new beat appears while the chain is held
+  a_no_new_beat_in_chain_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !axis_tvalid && !chain_rst_n |=> !axis_tvalid);
+
+  // The sign extension of the 6-bit soft value
+  a_tdata_sign_extended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_tvalid |-> (axis_tdata[7:6] == {2{axis_tdata[5]}}));
+
+  // Outputs in reset, from the second clock edge of the reset on, since a reset that starts at
+  // time zero has no falling edge to act on before the first clock
+  a_no_tvalid_in_reset :
+  assert property (@(posedge clk) !rst_n && !$past(rst_n) |-> !axis_tvalid);
+
+  a_no_pready_in_reset :
+  assert property (@(posedge clk) !rst_n && !$past(rst_n) |-> !apb_pready);
+
+  a_no_irq_in_reset :
+  assert property (@(posedge clk) !rst_n && !$past(rst_n) |-> !irq);
+
+  // FIFO
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_count != '0);
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_push && !fifo_pop |-> fifo_count < FifoCountWidth'(FifoDepth));
+
+  a_fifo_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= FifoCountWidth'(FifoDepth));
+
+  // The level follows pushes and pops, except across a flush
+  logic [FifoCountWidth-1:0] fifo_count_next;
+  logic [FifoCountWidth-1:0] fifo_count_expect_q;
+  logic                      fifo_count_known_q;
+
+  assign fifo_count_next = fifo_count + FifoCountWidth'(fifo_push) - FifoCountWidth'(fifo_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_count_expect_q <= '0;
+      fifo_count_known_q  <= 1'b0;
+    end else begin
+      fifo_count_expect_q <= fifo_count_next;
+      fifo_count_known_q  <= !fifo_flush;
+    end
+  end
+
+  a_fifo_count_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_count_known_q |-> fifo_count == fifo_count_expect_q);
+
+  a_valid_means_data :
+  assert property (@(posedge clk) disable iff (!rst_n) axis_tvalid == (fifo_count != '0));
+
+  // INTERRUPT
+  a_irq_is_enabled_or :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+
+  // COVER
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) axis_tvalid && !axis_tready);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_count == FifoCountWidth'(FifoDepth));
+
+  c_flush_with_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_flush && axis_tvalid);
+
+endmodule
+
+bind apd_hostif apd_hostif_checker #(
+    .FifoDepth(FifoDepth),
+    .IrqCauses(IrqCauses)
+) u_apd_hostif_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .chain_rst_n(chain_rst_n),
+    .apb_paddr  (apb_paddr),
+    .apb_psel   (apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pwrite (apb_pwrite),
+    .apb_pwdata (apb_pwdata),
+    .apb_pstrb  (apb_pstrb),
+    .apb_pready (apb_pready),
+    .apb_pslverr(apb_pslverr),
+    .axis_tvalid(axis_tvalid),
+    .axis_tready(axis_tready),
+    .axis_tdata (axis_tdata),
+    .fifo_push  (u_stream.push),
+    .fifo_pop   (u_stream.pop),
+    .fifo_flush (u_stream.control_stream_flush),
+    .fifo_count (u_stream.count_q),
+    .irq_status (u_control.irq_status_q),
+    .irq_enable (u_control.irq_enable_q),
+    .irq        (irq)
+);

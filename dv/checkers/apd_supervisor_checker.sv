@@ -1,0 +1,169 @@
+// Ordering, enable and dropout-bound assertions on the supervisor ports.
+module apd_supervisor_checker
+  import apd_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input host_ctrl_t         hostif_supervisor_ctrl,
+    input supervisor_cfg_t    hostif_supervisor_cfg,
+    input events_t            chain_supervisor_events,
+    input hsym_t              symsync_supervisor_hsym,
+    input sup_ctrl_t          supervisor_chain_ctrl,
+    input supervisor_status_t supervisor_hostif_status
+);
+
+  rx_state_e state;
+  rx_state_e state_prev_q;
+  logic      enable_prev_q;
+  logic      lock_prev_q;
+  logic      past_valid_q;
+  events_t   events;
+
+  assign state  = supervisor_chain_ctrl.state;
+  assign events = chain_supervisor_events;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev_q  <= RxIdle;
+      enable_prev_q <= 1'b0;
+      lock_prev_q   <= 1'b0;
+      past_valid_q  <= 1'b0;
+    end else begin
+      state_prev_q  <= state;
+      enable_prev_q <= hostif_supervisor_ctrl.enable;
+      lock_prev_q   <= events.symbol_lock & events.ambiguity_resolved;
+      past_valid_q  <= 1'b1;
+    end
+  end
+
+  // DROPOUT BOUND
+  // A lock missing at (count + 1) * eval_len - 1 strobes in a row must have left its states.
+  logic            [31:0] bound;
+  logic            [31:0] pn_missing_q;
+  logic            [31:0] carrier_missing_q;
+  logic            [31:0] symbol_missing_q;
+  logic                   watch_pn;
+  logic                   watch_carrier;
+  logic                   watch_symbol;
+  logic                   cfg_changed;
+  supervisor_cfg_t        cfg_prev_q;
+
+  logic            [31:0] eval_len;
+  logic            [31:0] dropout_count;
+
+  assign eval_len = (hostif_supervisor_cfg.eval_len == '0) ? 32'd1
+                                                           : 32'(hostif_supervisor_cfg.eval_len);
+  assign dropout_count = (hostif_supervisor_cfg.dropout_count == '0) ? 32'd1
+                       : 32'(hostif_supervisor_cfg.dropout_count);
+  assign bound = dropout_count * eval_len + eval_len - 32'd1;
+
+  assign watch_pn = (state >= RxCodePullin)
+                  && !(supervisor_chain_ctrl.entry && state == RxCodePullin);
+  assign watch_carrier = state >= RxCarrierTrack;
+  assign watch_symbol = state == RxDataValid;
+  assign cfg_changed = cfg_prev_q != hostif_supervisor_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_prev_q        <= '0;
+      pn_missing_q      <= '0;
+      carrier_missing_q <= '0;
+      symbol_missing_q  <= '0;
+    end else begin
+      cfg_prev_q <= hostif_supervisor_cfg;
+      if (!watch_pn | cfg_changed | events.pn_lock) begin
+        pn_missing_q <= '0;
+      end else if (symsync_supervisor_hsym.valid) begin
+        pn_missing_q <= pn_missing_q + 1'b1;
+      end
+      if (!watch_carrier | cfg_changed | events.carrier_lock) begin
+        carrier_missing_q <= '0;
+      end else if (symsync_supervisor_hsym.valid) begin
+        carrier_missing_q <= carrier_missing_q + 1'b1;
+      end
+      if (!watch_symbol | cfg_changed | events.symbol_lock) begin
+        symbol_missing_q <= '0;
+      end else if (symsync_supervisor_hsym.valid) begin
+        symbol_missing_q <= symbol_missing_q + 1'b1;
+      end
+    end
+  end
+
+  // CONCURRENT PROPERTIES
+  // IDLE is left only with enable set
+  a_idle_needs_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == RxIdle) && !hostif_supervisor_ctrl.enable |=> state == RxIdle);
+
+  // Disable returns to IDLE from every state
+  a_disable_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !hostif_supervisor_ctrl.enable |=> state == RxIdle);
+
+  // Forward moves are single steps
+  a_forward_single_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state > state_prev_q) |-> (past_valid_q && (state == rx_state_e'(state_prev_q + 1'b1))));
+
+  // Backward moves land only on IDLE, PN_SEARCH, CARRIER_SWEEP or SYMBOL_SYNC
+  a_backward_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state < state_prev_q) |->
+      (state inside {RxIdle, RxPnSearch, RxCarrierSweep, RxSymbolSync}));
+
+  // DATA_VALID needs symbol lock and a resolved ambiguity
+  a_data_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == RxDataValid) && (state_prev_q != RxDataValid) |-> lock_prev_q);
+
+  // DATA_VALID is left only on a dropout or a disable
+  a_data_valid_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxDataValid) && (state != RxDataValid) |->
+      (supervisor_hostif_status.dropout || !enable_prev_q));
+
+  // The sweep never starts before the code is locked
+  a_sweep_after_pn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == RxCarrierSweep) && (state_prev_q != RxCarrierSweep) |->
+      (state_prev_q >= RxCodePullin));
+
+  // Entry is high in the first cycle of a new state
+  a_entry_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && (state != state_prev_q) |-> supervisor_chain_ctrl.entry);
+
+  a_no_fast_reacq :
+  assert property (@(posedge clk) disable iff (!rst_n) !supervisor_chain_ctrl.fast_reacq);
+
+  // Bounded dropout detection
+  a_pn_dropout_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !(watch_pn && (pn_missing_q >= bound)));
+
+  a_carrier_dropout_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(watch_carrier && (carrier_missing_q >= bound)));
+
+  a_symbol_dropout_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(watch_symbol && (symbol_missing_q >= bound)));
+
+  // COVER
+  c_data_valid :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxDataValid);
+
+  c_dropout :
+  cover property (@(posedge clk) disable iff (!rst_n) supervisor_hostif_status.dropout);
+
+endmodule
+
+bind apd_supervisor apd_supervisor_checker u_apd_supervisor_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .hostif_supervisor_ctrl  (hostif_supervisor_ctrl),
+    .hostif_supervisor_cfg   (hostif_supervisor_cfg),
+    .chain_supervisor_events (chain_supervisor_events),
+    .symsync_supervisor_hsym (symsync_supervisor_hsym),
+    .supervisor_chain_ctrl   (supervisor_chain_ctrl),
+    .supervisor_hostif_status(supervisor_hostif_status)
+);

@@ -1,0 +1,192 @@
+// Formal harness for the supervisor, with every property as one clocked expression.
+module apd_supervisor_formal
+  import apd_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            enable,
+    input events_t         events,
+    input logic            hsym_valid,
+    input supervisor_cfg_t cfg
+);
+
+  host_ctrl_t         ctrl;
+  hsym_t              hsym;
+  sup_ctrl_t          chain_ctrl;
+  supervisor_status_t status;
+  rx_state_e          state;
+
+  assign ctrl.enable = enable;
+  assign hsym.valid  = hsym_valid;
+  assign hsym.second = 1'b0;
+
+  apd_supervisor #(
+      .PrescaleLog2(2)
+  ) u_supervisor (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .hostif_supervisor_ctrl  (ctrl),
+      .hostif_supervisor_cfg   (cfg),
+      .chain_supervisor_events (events),
+      .symsync_supervisor_hsym (hsym),
+      .supervisor_chain_ctrl   (chain_ctrl),
+      .supervisor_hostif_status(status)
+  );
+
+  assign state = chain_ctrl.state;
+
+  // ENVIRONMENT
+  // Reset in the first cycle, then small constant settings so that timeouts and dropouts are
+  // reachable within the depth.
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+    assume (cfg.eval_len >= 16'd1 && cfg.eval_len <= 16'd3);
+    assume (cfg.dropout_count >= 8'd1 && cfg.dropout_count <= 8'd3);
+    assume (cfg.timeout_agc <= 16'd2 && cfg.timeout_pullin <= 16'd2);
+    assume (cfg.timeout_sweep <= 16'd2 && cfg.timeout_cverify <= 16'd2);
+    assume (cfg.timeout_ctrack <= 16'd2 && cfg.timeout_symsync <= 16'd2);
+  end
+
+  supervisor_cfg_t cfg_prev_q;
+
+  always_ff @(posedge clk) begin
+    cfg_prev_q <= cfg;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assume (cfg == cfg_prev_q);
+    end
+  end
+
+  // HISTORY
+  rx_state_e state_prev_q;
+  logic      enable_prev_q;
+  logic      lock_prev_q;
+  logic      past_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev_q  <= RxIdle;
+      enable_prev_q <= 1'b0;
+      lock_prev_q   <= 1'b0;
+      past_valid_q  <= 1'b0;
+    end else begin
+      state_prev_q  <= state;
+      enable_prev_q <= enable;
+      lock_prev_q   <= events.symbol_lock & events.ambiguity_resolved;
+      past_valid_q  <= 1'b1;
+    end
+  end
+
+  // MISSING-LOCK COUNTERS
+  logic [7:0] bound;
+  logic [7:0] pn_missing_q;
+  logic [7:0] carrier_missing_q;
+  logic [7:0] symbol_missing_q;
+  logic       watch_pn;
+  logic       watch_carrier;
+  logic       watch_symbol;
+
+  assign bound         = 8'(cfg.dropout_count) * 8'(cfg.eval_len) + 8'(cfg.eval_len) - 8'd1;
+
+  assign watch_pn      = (state >= RxCodePullin) && !(chain_ctrl.entry && state == RxCodePullin);
+  assign watch_carrier = state >= RxCarrierTrack;
+  assign watch_symbol  = state == RxDataValid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pn_missing_q      <= '0;
+      carrier_missing_q <= '0;
+      symbol_missing_q  <= '0;
+    end else begin
+      if (!watch_pn | events.pn_lock) begin
+        pn_missing_q <= '0;
+      end else if (hsym_valid & (pn_missing_q != '1)) begin
+        pn_missing_q <= pn_missing_q + 1'b1;
+      end
+      if (!watch_carrier | events.carrier_lock) begin
+        carrier_missing_q <= '0;
+      end else if (hsym_valid & (carrier_missing_q != '1)) begin
+        carrier_missing_q <= carrier_missing_q + 1'b1;
+      end
+      if (!watch_symbol | events.symbol_lock) begin
+        symbol_missing_q <= '0;
+      end else if (hsym_valid & (symbol_missing_q != '1)) begin
+        symbol_missing_q <= symbol_missing_q + 1'b1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  logic checking;
+  assign checking = rst_n & past_valid_q;
+
+  a_idle_needs_enable :
+  assert property (@(posedge clk)
+    !(checking && state_prev_q == RxIdle && !enable_prev_q) || state == RxIdle);
+
+  a_disable_to_idle :
+  assert property (@(posedge clk) !(checking && !enable_prev_q) || state == RxIdle);
+
+  a_forward_single_step :
+  assert property (@(posedge clk)
+    !(checking && state > state_prev_q) || state == rx_state_e'(state_prev_q + 1'b1));
+
+  a_backward_targets :
+  assert property (@(posedge clk)
+    !(checking && state < state_prev_q)
+    || state == RxIdle || state == RxPnSearch || state == RxCarrierSweep
+    || state == RxSymbolSync);
+
+  a_data_valid_entry :
+  assert property (@(posedge clk)
+    !(checking && state == RxDataValid && state_prev_q != RxDataValid) || lock_prev_q);
+
+  a_data_valid_exit :
+  assert property (@(posedge clk)
+    !(checking && state_prev_q == RxDataValid && state != RxDataValid)
+    || status.dropout || !enable_prev_q);
+
+  a_sweep_after_pn :
+  assert property (@(posedge clk)
+    !(checking && state == RxCarrierSweep && state_prev_q != RxCarrierSweep)
+    || state_prev_q >= RxCodePullin);
+
+  a_state_legal :
+  assert property (@(posedge clk) !rst_n || state <= RxDataValid);
+
+  a_pn_dropout_bound :
+  assert property (@(posedge clk) !(rst_n && watch_pn && pn_missing_q >= bound));
+
+  a_carrier_dropout_bound :
+  assert property (@(posedge clk) !(rst_n && watch_carrier && carrier_missing_q >= bound));
+
+  a_symbol_dropout_bound :
+  assert property (@(posedge clk) !(rst_n && watch_symbol && symbol_missing_q >= bound));
+
+  // REACHABILITY
+  c_data_valid :
+  cover property (@(posedge clk) rst_n && state == RxDataValid);
+
+  c_data_valid_dropout :
+  cover property (@(posedge clk) rst_n && state_prev_q == RxDataValid && status.dropout);
+
+  c_symbol_timeout :
+  cover property (@(posedge clk) rst_n && chain_ctrl.dttl_restart && state == RxSymbolSync);
+
+  c_sweep_without_transitions :
+  cover property (@(posedge clk)
+    checking && state == RxCarrierSweep && state_prev_q == RxCodePullin && !events.timing_settled);
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/supervisor/apd_supervisor_dropout.sv
+rtl/supervisor/apd_supervisor.sv
