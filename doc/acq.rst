@@ -110,8 +110,8 @@ blocks) constant outside IDLE.
      - 4
      - right shift of the baseband sample before requantization
    * - ``thresh_mult``
-     - 16
-     - detection threshold over the noise floor, unsigned Q8.8
+     - 24
+     - detection threshold over the noise floor, unsigned Q8.16
    * - ``floor_shift``
      - 4
      - noise-floor recursion gain 2^-floor_shift
@@ -206,8 +206,14 @@ For segment q and hypothesis k the coherent sum is::
     C_I(q, k) = sum over n in segment q of  (1 - 2 b(n, k)) * q(I_n)
     C_Q(q, k) = sum over n in segment q of  (1 - 2 b(n, k)) * q(Q_n)
 
-Each part is held in 10 bits signed and saturates at +-511. The largest sum
-is 64 x 7 = 448, so the saturation is never reached and the sums are exact.
+Each part is held in 10 bits signed. The largest sum is 64 x 7 = 448, so the
+sum cannot overflow and is exact. The accumulators carry no saturation logic.
+
+In hardware each term is taken in offset binary, the sample plus 8 with its
+sign bit inverted, so the add is four bits wide with an increment above it. The
+sum restarts at -8M at the first sample of a pass, which removes the offset.
+The running sum wraps modulo 2^10 by design, and the value at the end of the
+pass is the exact C.
 
 Segment energy
 ~~~~~~~~~~~~~~
@@ -272,7 +278,7 @@ The noise floor F is 32-bit unsigned and is 0 after reset. At the start of each
 search or verify dwell the threshold is formed from the floor left by the
 previous dwell::
 
-    T = min((thresh_mult * F) >> 8, 2^32 - 1)
+    T = min((thresh_mult * F) >> 16, 2^32 - 1)
 
 During the last segment every written cell value A is compared with T. The
 engine keeps, over all 4096 cells:
@@ -281,9 +287,9 @@ engine keeps, over all 4096 cells:
 - the number of cells with A > T (the crossing count),
 - S, the sum of all cells (44 bits, exact).
 
-In verify dwells the maximum is taken only over hypotheses with
-|k - centre| <= 2, where the centre is the hypothesis that the dwell verifies.
-The crossing count and the sum always cover all cells. When several cells share
+In verify dwells the maximum is taken only over the five window hypotheses
+w(c - 2) to w(c + 2), where c is the centre, the hypothesis that the dwell
+verifies (see below). The crossing count and the sum always cover all cells. When several cells share
 the largest value, the maximum goes to the one with the smallest instance g,
 then the smallest pass s, then the smallest correlator (k >> 4) & 15.
 
@@ -296,6 +302,69 @@ At the end of the dwell::
 The difference is 33-bit signed and the shift is arithmetic, so F never leaves
 the range from mean to its old value and needs no saturation. A dwell detects
 when it is not a training dwell and its maximum is greater than T.
+
+Threshold multiple
+~~~~~~~~~~~~~~~~~~
+
+With noise only, C_I and C_Q of a cell are Gaussian with equal variance, so a
+cell of an N-segment dwell is the noise mean times a chi-square variable with
+2N degrees of freedom divided by 2N. F estimates that mean, and a cell crosses
+T = m F with probability::
+
+    p(m) = Q(N, N m)        (regularized upper incomplete gamma function)
+
+A false alarm is a dwell with at least one crossing, so with D distinct cells
+its rate is 1 - (1 - p)^D. D is 4096, or 2P when the code period P (chips) is
+shorter than 2048 chips, because hypotheses k and k + 2P then hold the same
+cell value. Neighbouring hypotheses share about half their samples, but their
+joint crossings are below 10^-3 of the single ones at these tails, so we treat
+the cells as independent. The table gives ``thresh_mult`` = round(65536 m) for
+D = 4096 and the change of the rate when ``thresh_mult`` grows by one LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - 0.1 per dwell
+     - 0.01 per dwell
+     - 0.001 per dwell
+     - rate change per LSB
+   * - 128
+     - 91661 (1.3986)
+     - 95465 (1.4567)
+     - 98932 (1.5096)
+     - 0.07 %
+   * - 256
+     - 83450 (1.2734)
+     - 85972 (1.3118)
+     - 88255 (1.3467)
+     - 0.10 %
+   * - 1024
+     - 74159 (1.1316)
+     - 75320 (1.1493)
+     - 76363 (1.1652)
+     - 0.23 %
+   * - 4096
+     - 69765 (1.0645)
+     - 70321 (1.0730)
+     - 70818 (1.0806)
+     - 0.48 %
+   * - 15000
+     - 67725 (1.0334)
+     - 68010 (1.0378)
+     - 68263 (1.0416)
+     - 0.94 %
+
+At N = 15,000 one LSB of the former Q8.8 format moved the rate by about 90 %,
+which is why the fraction has 16 bits. The remaining errors of T are:
+
+- The truncation of T to an integer is a relative error below 1/T. At N =
+  15,000 the rate changes by about 6 % for a relative error of 10^-4, so F must
+  stay above about 10^5 (choose ``energy_shift`` accordingly).
+- F itself fluctuates. The mean of one dwell has a relative spread of about
+  1/sqrt(N D / 1.5), which is 1.6e-4 at N = 15,000 and D = 4096. The recursion
+  with ``floor_shift`` = 3 averages about 15 dwells and brings the spread of
+  the rate to about 2 % rms. A training dwell alone leaves about 9 % rms.
 
 Training dwells
 ~~~~~~~~~~~~~~~
@@ -355,8 +424,23 @@ remaining dwells cannot reach A. On a pass the engine delays the replica by the
 latest centre (no request if it is 0), waits for the slew to end, and pulses
 ``acq_supervisor_verified``. On a failure it pulses
 ``acq_supervisor_verify_fail`` and the next search continues at the position
-after the one that detected. A window truncated at k = 0 or k = 4095 can lose
-a peak that drifts across the edge, which then fails verify.
+after the one that detected.
+
+The window follows a peak across the edges of the line where the code allows
+it. Hypotheses k and k + 2P are the same code phase, so when 2P <= 4096 a
+window position that leaves the line continues 2P half-chips inside it::
+
+    w(x) = x           when 0 <= x <= 4095
+    w(x) = x + 2P      when x < 0 and 2P <= 4096
+    w(x) = x - 2P      when x > 4095 and 2P <= 4096
+    no hypothesis      otherwise
+
+When 2P divides 4096 this is the wrap modulo 4096. A code of more than 2048
+chips has no alias in the line, because the neighbour of k = 4095 lies in the
+next 4096-half-chip block, so the window is cut there and a peak that drifts
+across an edge fails verify. The engine measures 2P itself as the ``phase`` of
+the last stored step before a stored step with ``phase`` = 0, and forgets it in
+IDLE. After the line fill such a code has wrapped at least once.
 
 Slew handshake
 ~~~~~~~~~~~~~~
@@ -366,6 +450,13 @@ cycle with ``codegen_acq_slew_busy`` low, in which it is accepted. The engine
 then waits for a cycle at least two cycles later with busy low and treats the
 slew as complete. Busy must therefore rise within one cycle of the acceptance
 and stay high while slewing samples are produced.
+
+A slew in flight is tracked apart from the search and verify sequence. If the
+supervisor changes state while the code generator slews, or in the cycle in
+which a request is accepted, no dwell starts and no new request is raised
+until that slew is complete. No ``acq_supervisor_verified`` pulse is given for
+a slew that the supervisor has left. In IDLE the code generator drops the slew
+and busy falls, which also ends the wait.
 
 Hold-in
 ~~~~~~~
@@ -442,7 +533,7 @@ Fixed-point formats
      - clamps
    * - coherent sum I, Q (also hold-in pieces)
      - 10-bit signed integer
-     - saturates at +-511, never reached
+     - cannot overflow (at most +-448), running sum wraps by design
    * - segment energy E
      - 19-bit unsigned
      - cannot overflow
@@ -469,9 +560,8 @@ Quantization noise budget
   0.01 dB.
 - The mean truncation and the floor recursion leave F low by at most
   2^floor_shift LSB. At the design point this is below 10^-3 of F.
-- Q8.8 sets T in steps of F/256. At large N the threshold excess over the mean
-  is small, so one step is a large change in false-alarm rate (about 0.5 sigma
-  of the cell at N = 15,000).
+- Q8.16 sets T in steps of F/65536, which moves the false-alarm rate by less
+  than 1 % per step up to N = 15,000 (see the threshold table).
 
 Settings at the design point
 ----------------------------
@@ -508,8 +598,9 @@ which is a segment SNR near -2 dB, so we size the dwell for that.
      - With ``agc_ref`` = 640 the front end holds the noise near 401 LSB rms
        per rail, which is 3.1 LSB after the shift.
    * - ``thresh_mult``
-     - 345 (1.348)
-     - 1e-3 false alarms per dwell over 4096 cells at N = 256 (Gamma tail).
+     - 87585 (1.3364)
+     - 1e-3 false alarms per dwell at N = 256 over the 2046 distinct cells of
+       a 1023-chip code (threshold table).
    * - ``floor_shift``
      - 3
      - Gain 1/8, bias below 8 LSB.
@@ -581,10 +672,12 @@ The bound checker ``apd_acq_checker`` asserts:
 - the segment buffer is never written in the bank that the replay reads,
 - a complete segment starts its replay in the cycle the replayer is free, and
   a pass or segment never leaves a gap in the replay,
-- every lane finishes its drain before the next pass ends,
-- the coherent sums stay within 7M and a cell never decreases when added to,
-- a slew request holds its payload until accepted and is never raised while a
-  slew is in progress,
+- the lanes finish their drain before the next pass ends,
+- a segment energy stays within its bound for the energy shift, and a cell
+  that is added to equals the old cell plus the energy or saturates,
+- a slew request holds its payload until accepted, is never raised while a
+  slew is in progress, and is always a delay,
+- a detection is above the threshold in use,
 - no detection is reported from a training dwell.
 
 Verification status
@@ -619,15 +712,120 @@ bound checker and from random initial state.
        cleared, then a search from scratch
    * - ``training_on_dwell_change``
      - a new dwell length makes the next dwell a training dwell
+   * - ``verify_wrap_high``
+     - 2048-chip code, search peak at 4095, then the signal moves one
+       half-chip later: verify follows it to hypothesis 0 and needs no slew
+   * - ``verify_wrap_low``
+     - 1500-chip code, search peak at 0, then the signal moves one half-chip
+       earlier: verify follows it to hypothesis 2999 and slews by it
+   * - ``slew_idle_and_restart``
+     - IDLE in the middle of a block slew drops it without a new request, and
+       a search restart in the cycle of the next acceptance waits for that
+       slew, with no second request and no segment from before its end
+   * - ``verify_slew_to_search``, ``verify_slew_race``
+     - the supervisor leaves verify during the final slew, or in the cycle of
+       its acceptance: no verified pulse, one slew, the next search dwells
+       only after the slew and finds the remaining delay
 
 The top-level test ``top_chain_60dbhz`` with the register reset values (N =
-128, ``thresh_mult`` = 387) reached DATA_VALID after 18.2 ms and passed. Two
-verify attempts failed before the third passed, which fits the detection
-probability of 0.75 at that dwell length and is why the table above asks for
-256 segments.
+128, ``thresh_mult`` = 87585) reached DATA_VALID after 17.6 ms and passed.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
-elaborates it with no latch, loop or undriven net. The engine alone simulates
-at about 270,000 cycles per second when no dwell runs and 90,000 at full load.
-Not yet run: detection and false-alarm statistics, the training triggers by M
-and the shifts, and a supervisor state change during a slew.
+elaborates it with no latch, loop or undriven net. Not yet run: detection and
+false-alarm statistics (the threshold table is computed, not measured), and
+the training triggers by M and the shifts.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+The shadow chain shifts in every cycle, and the coherent sums update only while
+a used pass runs. We first built the sums without an enable, since a sum holds
+by adding zero outside a used pass, but Verilator then evaluates them in every
+cycle and the top-level test ran about a third slower. The enable was put back
+for that reason and because it lets the flow gate the clock of idle
+correlators. The figures below are cycles per second on one core of the build
+machine, measured with ``+test=speed +no_model`` of the smoke testbench and
+with the top-level test while other jobs shared the machine, before the enable
+was restored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before the area work
+     - Now
+   * - engine alone, back-to-back dwells
+     - 97,000
+     - 109,000
+   * - engine alone, no dwell
+     - 239,000
+     - 128,000
+   * - ``top_chain_60dbhz``
+     - 128,000
+     - 84,000
+
+Area
+----
+
+The unit was synthesized alone in the ASAP7 flow (slang front end,
+``SYNTH_ARGS`` = -noabc, hierarchical, before placement). The cells went
+mostly to wide adders and comparators, which the flow builds as Kogge-Stone
+trees, and to enable multiplexers, because the library has no enable flop.
+We changed the following, with the same cycle timing at every register-file
+port and the same cell values:
+
+- The coherent sums use offset-binary terms (see Coherent sums), so each
+  correlator has a 4-bit adder and a 6-bit increment per part, no saturation
+  and no negation. The group forms the negated sample once.
+- The sixteen shadows of a group form a shift chain towards member 0, which
+  replaces the 16-way shadow select of each lane and the shadow enables.
+- One drain sequencer in ``apd_acq_energy`` drives the controls and the
+  register-file addresses of all sixteen lanes, since every group ends its
+  pass in the same cycle.
+- A lane forms C_I^2 + C_Q^2 plus the rounding term as one carry-save sum of
+  the partial products on and above the diagonal of each square, with the
+  magnitudes in ones' complement and one correction row each.
+- A lane evaluates one cell per cycle (one comparison with the maximum, one
+  with T and one add) in place of a pair per two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells before
+     - Cells now
+   * - ``apd_acq_correlators``
+     - 111,012
+     - 63,454
+   * - ``apd_acq_codeline``
+     - 59,944
+     - 61,500
+   * - ``apd_acq_lane`` (16)
+     - 81,378
+     - 47,118
+   * - ``apd_acq_segment``
+     - 8,245
+     - 7,856
+   * - ``apd_acq_ctrl``
+     - 4,689
+     - 5,494
+   * - ``apd_acq_energy``
+     - 4,429
+     - 4,841
+   * - ``apd_acq_holdin``
+     - 3,948
+     - 3,719
+   * - ``apd_rf_1r1w`` (16, macro only)
+     - 32
+     - 32
+   * - total
+     - 273,677
+     - 194,014
+
+Worst setup slack of the unit alone before placement is +1.13 ns (+1.17 ns
+before). The total is still more than twice the 75,000 to 85,000 cells that
+the architecture expects. The code line logic is unchanged (it grew by the
+M that the replay tag now carries) and, at about six cells per line bit
+besides its flops, is the next target. The
+segment buffer (two 64 x 10 arrays, about 5,000 cells as flops) would drop to
+two ``fakeram7_256x32`` macros if the flow configuration listed that macro.

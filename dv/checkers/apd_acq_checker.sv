@@ -13,9 +13,8 @@ module apd_acq_checker
     input logic        [SegLenWidth-1:0] replay_len,
     input logic                          pending,
     input logic                          complete,
-    input logic        [           15:0] lane_busy,
-    input logic        [           15:0] drain_start,
-    input logic        [           15:0] lane_done,
+    input logic                          drain_busy,
+    input logic                          drain_start,
     input slew_t                         slew,
     input logic                          slew_busy,
     input logic                          detect,
@@ -75,13 +74,8 @@ module apd_acq_checker
 
   // DRAIN
   a_drain_in_pass :
-  assert property ((drain_start & lane_busy) == '0)
-  else
-    $error("a lane was still draining when the next pass ended (0x%04x)", drain_start & lane_busy);
-
-  a_lanes_together :
-  assert property ((lane_done == '0) || (lane_done == '1))
-  else $error("energy lanes finished apart (0x%04x)", lane_done);
+  assert property (!(drain_start && drain_busy))
+  else $error("the lanes were still draining when the next pass ended");
 
   // SLEW HANDSHAKE
   a_slew_held :
@@ -116,14 +110,15 @@ endmodule
 module apd_acq_lane_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        energy_scale,
+    input logic [ 4:0] scale_shift,
     input logic        energy_valid,
     input logic        energy_add,
     input logic        energy_odd,
     input logic [18:0] energy_value,
-    input logic [ 4:0] energy_shift,
     input logic [31:0] cell_old_low,
     input logic [31:0] cell_old_high,
-    input logic [31:0] cell_next
+    input logic [31:0] cell_value
 );
 
   default clocking @(posedge clk);
@@ -136,6 +131,16 @@ module apd_acq_lane_checker (
 
   logic [19:0] energy_max;
   logic [31:0] cell_old;
+  logic [ 4:0] energy_shift;
+
+  // The shift of the energy in the update stage is the one used a cycle earlier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_shift <= '0;
+    end else if (energy_scale) begin
+      energy_shift <= scale_shift;
+    end
+  end
 
   assign energy_max = (energy_shift == '0) ? PowerMax
       : 20'((PowerMax + (20'd1 << (energy_shift - 1'b1))) >> energy_shift);
@@ -146,13 +151,16 @@ module apd_acq_lane_checker (
   else $error("segment energy %0d above its bound %0d", energy_value, energy_max);
 
   a_cell_saturates :
-  assert property (energy_valid && energy_add |-> cell_next >= cell_old)
-  else $error("cell wrapped from %0d to %0d", cell_old, cell_next);
+  assert property (energy_valid && energy_add |=> cell_value >= $past(cell_old))
+  else $error("cell wrapped from %0d to %0d", $past(cell_old), cell_value);
 
   a_cell_exact :
-  assert property (energy_valid && energy_add && (cell_next != '1)
-                   |-> cell_next == cell_old + 32'(energy_value))
-  else $error("cell %0d plus %0d gave %0d", cell_old, energy_value, cell_next);
+  assert property (energy_valid && energy_add |=> (cell_value == '1) || (cell_value == $past(
+      cell_old
+  ) + 32'($past(
+      energy_value
+  ))))
+  else $error("cell %0d plus %0d gave %0d", $past(cell_old), $past(energy_value), cell_value);
 
 endmodule
 
@@ -168,9 +176,8 @@ bind apd_acq apd_acq_checker u_acq_checker (
     .replay_len   (u_segment.replay_len_q),
     .pending      (u_segment.pending_q),
     .complete     (u_segment.complete),
-    .lane_busy    (u_energy.lane_busy),
-    .drain_start  (u_energy.drain_start),
-    .lane_done    (u_energy.lane_done),
+    .drain_busy   (u_energy.busy_q),
+    .drain_start  (u_energy.corr_energy_drain.valid),
     .slew         (acq_codegen_slew),
     .slew_busy    (codegen_acq_slew_busy),
     .detect       (acq_supervisor_detect),
@@ -181,12 +188,13 @@ bind apd_acq apd_acq_checker u_acq_checker (
 bind apd_acq_lane apd_acq_lane_checker u_lane_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .energy_valid (energy_q.valid),
-    .energy_add   (!energy_q.tag.load),
-    .energy_odd   (energy_q.member[0]),
-    .energy_value (energy_value_q),
-    .energy_shift (energy_q.tag.energy_shift),
+    .energy_scale (ctrl.scale),
+    .scale_shift  (ctrl.shift),
+    .energy_valid (ctrl.update),
+    .energy_add   (!ctrl.load),
+    .energy_odd   (ctrl.odd),
+    .energy_value (energy_q),
     .cell_old_low (rd_data[31:0]),
     .cell_old_high(old_high_q),
-    .cell_next    (cell_next)
+    .cell_value   (cell_q)
 );

@@ -25,15 +25,16 @@ module apd_acq
   logic                               ctrl_segment_abort;
   logic                               segment_ctrl_start;
   logic                               segment_ctrl_step;
+  logic          [ HalfChipWidth-1:0] segment_ctrl_phase;
   replay_ctrl_t                       segment_line_ctrl_p1;
   seg_word_t                          segment_line_word_p1;
   replay_t       [        Groups-1:0] line_corr_replay_p4;
   logic          [AcqCorrelators-1:0] line_corr_code_p4;
-  coh_t          [AcqCorrelators-1:0] corr_lane_shadow;
-  drain_t        [        Groups-1:0] corr_lane_drain;
+  coh_t          [        Groups-1:0] corr_lane_shadow;
+  drain_t                             corr_energy_drain;
   dwell_result_t                      energy_ctrl_result;
   logic          [     CellWidth-1:0] ctrl_energy_threshold;
-  logic          [   AcqHypWidth-1:0] ctrl_energy_centre;
+  window_t                            ctrl_energy_window;
   logic          [     CellWidth-1:0] ctrl_holdin_threshold;
   logic                               ctrl_holdin_active;
   logic                               ctrl_holdin_start;
@@ -51,6 +52,7 @@ module apd_acq
       .ctrl_segment_abort  (ctrl_segment_abort),
       .segment_ctrl_start  (segment_ctrl_start),
       .segment_ctrl_step   (segment_ctrl_step),
+      .segment_ctrl_phase  (segment_ctrl_phase),
       .segment_line_ctrl_p1(segment_line_ctrl_p1),
       .segment_line_word_p1(segment_line_word_p1)
   );
@@ -72,17 +74,17 @@ module apd_acq
       .line_corr_replay_p4(line_corr_replay_p4),
       .line_corr_code_p4  (line_corr_code_p4),
       .corr_lane_shadow   (corr_lane_shadow),
-      .corr_lane_drain    (corr_lane_drain)
+      .corr_energy_drain  (corr_energy_drain)
   );
 
   // ENERGY LANES AND CELLS
   apd_acq_energy u_energy (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .corr_lane_drain      (corr_lane_drain),
+      .corr_energy_drain    (corr_energy_drain),
       .corr_lane_shadow     (corr_lane_shadow),
       .ctrl_energy_threshold(ctrl_energy_threshold),
-      .ctrl_energy_centre   (ctrl_energy_centre),
+      .ctrl_energy_window   (ctrl_energy_window),
       .energy_ctrl_result   (energy_ctrl_result)
   );
 
@@ -95,11 +97,12 @@ module apd_acq
       .codegen_acq_slew_busy     (codegen_acq_slew_busy),
       .segment_ctrl_start        (segment_ctrl_start),
       .segment_ctrl_step         (segment_ctrl_step),
+      .segment_ctrl_phase        (segment_ctrl_phase),
       .energy_ctrl_result        (energy_ctrl_result),
       .ctrl_segment_offer        (ctrl_segment_offer),
       .ctrl_segment_abort        (ctrl_segment_abort),
       .ctrl_energy_threshold     (ctrl_energy_threshold),
-      .ctrl_energy_centre        (ctrl_energy_centre),
+      .ctrl_energy_window        (ctrl_energy_window),
       .ctrl_holdin_threshold     (ctrl_holdin_threshold),
       .ctrl_holdin_active        (ctrl_holdin_active),
       .ctrl_holdin_start         (ctrl_holdin_start),

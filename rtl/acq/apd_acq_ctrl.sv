@@ -13,11 +13,12 @@ module apd_acq_ctrl
     input  logic                                codegen_acq_slew_busy,
     input  logic                                segment_ctrl_start,
     input  logic                                segment_ctrl_step,
+    input  logic          [  HalfChipWidth-1:0] segment_ctrl_phase,
     input  dwell_result_t                       energy_ctrl_result,
     output seg_offer_t                          ctrl_segment_offer,
     output logic                                ctrl_segment_abort,
     output logic          [      CellWidth-1:0] ctrl_energy_threshold,
-    output logic          [    AcqHypWidth-1:0] ctrl_energy_centre,
+    output window_t                             ctrl_energy_window,
     output logic          [      CellWidth-1:0] ctrl_holdin_threshold,
     output logic                                ctrl_holdin_active,
     output logic                                ctrl_holdin_start,
@@ -111,7 +112,6 @@ module apd_acq_ctrl
   logic                              resume_q;
   logic                              slew_verified_q;
   logic          [    SlewWidth-1:0] slew_count_q;
-  logic          [              1:0] slew_settle_q;
   logic          [              4:0] verify_done_q;
   logic          [              4:0] verify_hits_q;
   logic          [  AcqHypWidth-1:0] centre_q;
@@ -121,11 +121,63 @@ module apd_acq_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [    CellWidth-1:0] threshold_q;
 
+  // SLEW IN FLIGHT
+  // A slew accepted in the cycle of a state change still runs in the code generator, so its
+  // completion is tracked apart from the sequence. No dwell starts and no request is raised
+  // before it ends.
+  logic                              slew_accept;
+  logic                              slew_flight_q;
+  logic          [              1:0] slew_settle_q;
+  logic                              slew_done;
+
+  assign slew_accept = acq_codegen_slew.valid && !codegen_acq_slew_busy;
+  assign slew_done   = slew_flight_q && (slew_settle_q == '0) && !codegen_acq_slew_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_flight_q <= 1'b0;
+      slew_settle_q <= '0;
+    end else if (slew_accept) begin
+      slew_flight_q <= 1'b1;
+      slew_settle_q <= 2'd2;
+    end else if (slew_flight_q) begin
+      if (slew_settle_q != '0) begin
+        slew_settle_q <= slew_settle_q - 1'b1;
+      end else if (!codegen_acq_slew_busy) begin
+        slew_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  // CODE PERIOD
+  // The period in half-chips is the phase of the last step before the phase returns to 0. Only
+  // a period of at most 4096 half-chips makes the verify window wrap, and the line fill
+  // guarantees that such a period has been seen once before the first dwell.
+  logic [HalfChipWidth-1:0] step_phase_q;
+  logic                     period_short_q;
+  logic [    AcqHypWidth:0] period_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_phase_q   <= '0;
+      period_short_q <= 1'b0;
+      period_q       <= '0;
+    end else if (supervisor_acq_ctrl.state == RxIdle) begin
+      period_short_q <= 1'b0;
+    end else if (segment_ctrl_step) begin
+      step_phase_q <= segment_ctrl_phase;
+      if (segment_ctrl_phase == '0) begin
+        period_short_q <= (step_phase_q < HalfChipWidth'(AcqHypotheses));
+        period_q       <= (AcqHypWidth + 1)'(step_phase_q) + 1'b1;
+      end
+    end
+  end
+
   // CODE LINE FILL
   // The code generator restarts its code in IDLE, so the line holds stale chips until 4096 new
   // half-chips have been stored. No dwell starts before that.
-  logic          [    AcqHypWidth:0] line_fill_q;
-  logic                              line_full;
+  logic [AcqHypWidth:0] line_fill_q;
+  logic                 line_full;
 
   assign line_full = line_fill_q[AcqHypWidth];
 
@@ -139,7 +191,7 @@ module apd_acq_ctrl
     end
   end
 
-  assign dwell_start = (ctrl_q == CtrlArm) && line_full && segment_ctrl_start;
+  assign dwell_start = (ctrl_q == CtrlArm) && line_full && !slew_flight_q && segment_ctrl_start;
 
   // SEGMENT OFFER
   always_comb begin
@@ -161,6 +213,7 @@ module apd_acq_ctrl
       ctrl_segment_offer.tag.last         = (segment_count_q == dwell_len_q - 1'b1);
       ctrl_segment_offer.tag.dwell_id     = dwell_id_q;
     end
+    ctrl_segment_offer.tag.seg_len = ctrl_segment_offer.seg_len;
   end
 
   assign ctrl_segment_abort = restart;
@@ -222,10 +275,10 @@ module apd_acq_ctrl
   end
 
   // THRESHOLD MULTIPLIER
-  // Shift-and-add over 16 cycles. It computes the hold-in threshold in the background and is
+  // Shift-and-add over 24 cycles. It computes the hold-in threshold in the background and is
   // restarted at each dwell start for the detection threshold, which the last segment needs
-  // only 16 M cycles later.
-  localparam int unsigned MultWidth = 16;
+  // only 16 M cycles later. The Q8.8 hold-in multiple is aligned to Q8.16 on entry.
+  localparam int unsigned MultWidth = ThreshMultWidth;
   localparam int unsigned ProductWidth = MultWidth + CellWidth;
   logic [             4:0] mult_count_q;
   logic                    mult_dwell_q;
@@ -241,8 +294,8 @@ module apd_acq_ctrl
 
   assign mult_acc_next = {mult_acc_q[ProductWidth-2:0], 1'b0}
       + (mult_operand_q[MultWidth-1] ? ProductWidth'(mult_floor_q) : '0);
-  assign mult_result = (mult_acc_next[ProductWidth-1:CellWidth+8] != '0) ? '1
-      : mult_acc_next[CellWidth+7:8];
+  assign mult_result = (mult_acc_next[ProductWidth-1:CellWidth+ThreshFracWidth] != '0) ? '1
+      : mult_acc_next[CellWidth+ThreshFracWidth-1:ThreshFracWidth];
   assign mult_done = (mult_count_q == 5'(MultWidth));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,11 +306,12 @@ module apd_acq_ctrl
       mult_floor_q   <= '0;
       mult_acc_q     <= '0;
     end else if (dwell_start || (mult_count_q == '0)) begin
-      mult_count_q   <= 5'd1;
-      mult_dwell_q   <= dwell_start;
-      mult_operand_q <= dwell_start ? hostif_acq_cfg.thresh_mult : hostif_acq_cfg.holdin_mult;
-      mult_floor_q   <= floor_q;
-      mult_acc_q     <= '0;
+      mult_count_q <= 5'd1;
+      mult_dwell_q <= dwell_start;
+      mult_operand_q <= dwell_start ? hostif_acq_cfg.thresh_mult
+          : {hostif_acq_cfg.holdin_mult, 8'd0};
+      mult_floor_q <= floor_q;
+      mult_acc_q <= '0;
     end else begin
       mult_count_q   <= mult_done ? '0 : mult_count_q + 1'b1;
       mult_operand_q <= {mult_operand_q[MultWidth-2:0], 1'b0};
@@ -280,7 +334,38 @@ module apd_acq_ctrl
 
   assign ctrl_energy_threshold = threshold_q;
   assign ctrl_holdin_threshold = holdin_threshold_q;
-  assign ctrl_energy_centre    = centre_q;
+
+  // VERIFY WINDOW
+  // Hypotheses k and k + 2P are the same code phase, so a window that leaves the line at either
+  // edge continues 2P half-chips inside it. A longer code has no such alias and the window is cut.
+  window_t window_q;
+  window_t window_next;
+
+  always_comb begin
+    for (int offset = 0; offset < WindowSize; offset++) begin
+      logic signed [AcqHypWidth+1:0] candidate;
+      candidate = $signed({2'b00, centre_q}) + (AcqHypWidth + 2)'(offset - VerifyWindow);
+      window_next[offset].valid = 1'b1;
+      window_next[offset].index = candidate[AcqHypWidth-1:0];
+      if (candidate < 0) begin
+        window_next[offset].valid = period_short_q;
+        window_next[offset].index = AcqHypWidth'(candidate + $signed({1'b0, period_q}));
+      end else if (candidate >= (AcqHypWidth + 2)'(AcqHypotheses)) begin
+        window_next[offset].valid = period_short_q;
+        window_next[offset].index = AcqHypWidth'(candidate - $signed({1'b0, period_q}));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else if (ctrl_q == CtrlVerifyCheck) begin
+      window_q <= window_next;
+    end
+  end
+
+  assign ctrl_energy_window = window_q;
 
   // SEARCH POSITION AND CODE-RATE BIN
   logic        [   RateBinWidth-1:0] cfg_bin_count;
@@ -347,12 +432,10 @@ module apd_acq_ctrl
   logic event_verified;
   logic event_verify_fail;
   logic event_search_wrap;
-  logic slew_accept;
 
   assign verify_pass = (verify_hits_q >= 5'(hostif_acq_cfg.verify_a));
   assign verify_fail = (verify_hits_q + 5'(hostif_acq_cfg.verify_b))
       < (5'(hostif_acq_cfg.verify_a) + verify_done_q);
-  assign slew_accept = (ctrl_q == CtrlSlewRequest) && !codegen_acq_slew_busy;
 
   always_comb begin
     bin_reset         = 1'b0;
@@ -377,7 +460,7 @@ module apd_acq_ctrl
       event_verified    = verify_pass && (centre_q == '0);
       event_verify_fail = !verify_pass && verify_fail;
     end
-    if (!restart && (ctrl_q == CtrlSlewWait) && (slew_settle_q == '0) && !codegen_acq_slew_busy) begin
+    if (!restart && (ctrl_q == CtrlSlewWait) && slew_done) begin
       event_verified = slew_verified_q;
     end
   end
@@ -388,7 +471,6 @@ module apd_acq_ctrl
       resume_q        <= 1'b0;
       slew_verified_q <= 1'b0;
       slew_count_q    <= '0;
-      slew_settle_q   <= '0;
       verify_done_q   <= '0;
       verify_hits_q   <= '0;
       centre_q        <= '0;
@@ -464,14 +546,11 @@ module apd_acq_ctrl
         end
         CtrlSlewRequest: begin
           if (slew_accept) begin
-            slew_settle_q <= 2'd2;
-            ctrl_q        <= CtrlSlewWait;
+            ctrl_q <= CtrlSlewWait;
           end
         end
         CtrlSlewWait: begin
-          if (slew_settle_q != '0) begin
-            slew_settle_q <= slew_settle_q - 1'b1;
-          end else if (!codegen_acq_slew_busy) begin
+          if (slew_done) begin
             ctrl_q <= slew_verified_q ? CtrlHold : CtrlArm;
           end
         end
@@ -504,7 +583,7 @@ module apd_acq_ctrl
   // SLEW REQUEST
   always_comb begin
     acq_codegen_slew         = '0;
-    acq_codegen_slew.valid   = (ctrl_q == CtrlSlewRequest);
+    acq_codegen_slew.valid   = (ctrl_q == CtrlSlewRequest) && !slew_flight_q;
     acq_codegen_slew.advance = 1'b0;
     acq_codegen_slew.count   = slew_count_q;
   end

@@ -67,8 +67,8 @@ module apd_acq_holdin
   assign sample_im   = requantize(prompt_q.value.im, shift_q);
 
   always_comb begin
-    piece_next.re = accumulate(piece_q.re, sample_re, 1'b0, piece_first);
-    piece_next.im = accumulate(piece_q.im, sample_im, 1'b0, piece_first);
+    piece_next.re = accumulate(piece_q.re, sample_re, piece_first);
+    piece_next.im = accumulate(piece_q.im, sample_im, piece_first);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,36 +84,33 @@ module apd_acq_holdin
   end
 
   // PIECE ENERGY
-  logic                  piece_done_q;
-  coh_t                  piece_value_q;
-  logic                  square_done_q;
-  logic [PowerWidth-2:0] square_re_q;
-  logic [PowerWidth-2:0] square_im_q;
-  logic                  energy_done_q;
-  logic [PowerWidth-1:0] energy_q;
+  logic                   piece_done_q;
+  coh_t                   piece_value_q;
+  logic                   power_done_q;
+  logic [ PowerWidth-1:0] power_q;
+  logic                   energy_done_q;
+  logic [EnergyWidth-1:0] energy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       piece_done_q  <= 1'b0;
       piece_value_q <= '0;
-      square_done_q <= 1'b0;
-      square_re_q   <= '0;
-      square_im_q   <= '0;
+      power_done_q  <= 1'b0;
+      power_q       <= '0;
       energy_done_q <= 1'b0;
       energy_q      <= '0;
     end else begin
       piece_done_q  <= sample && piece_last && !ctrl_holdin_start;
-      square_done_q <= piece_done_q;
-      energy_done_q <= square_done_q;
+      power_done_q  <= piece_done_q;
+      energy_done_q <= power_done_q;
       if (sample && piece_last) begin
         piece_value_q <= piece_next;
       end
       if (piece_done_q) begin
-        square_re_q <= square(piece_value_q.re);
-        square_im_q <= square(piece_value_q.im);
+        power_q <= power(piece_value_q, power_half(energy_shift_q));
       end
-      if (square_done_q) begin
-        energy_q <= scale_power(square_re_q, square_im_q, energy_shift_q);
+      if (power_done_q) begin
+        energy_q <= EnergyWidth'(power_q >> energy_shift_q);
       end
     end
   end

@@ -19,8 +19,9 @@ package apd_acq_pkg;
   localparam int unsigned LineLength = AcqHypotheses;
   localparam int unsigned LineSlice = LineLength / Groups;
   localparam int unsigned CohWidth = 10;
-  localparam int CohMax = 511;
-  localparam int unsigned PowerWidth = 19;
+  localparam int unsigned MagWidth = CohWidth - 1;  // ones' complement magnitude, at most 448
+  localparam int unsigned PowerWidth = 20;  // power plus rounding term, before the shift
+  localparam int unsigned EnergyWidth = 19;
 
   // CELLS
   localparam int unsigned CellRows = 128;
@@ -32,8 +33,11 @@ package apd_acq_pkg;
   localparam int unsigned LaneCountWidth = 9;
   localparam int unsigned CountWidth = AcqHypWidth + 1;
   localparam int unsigned VerifyWindow = 2;  // half-chips either side of the centre
+  localparam int unsigned WindowSize = 2 * VerifyWindow + 1;
 
   // CONTROL
+  localparam int unsigned ThreshMultWidth = 24;  // unsigned Q8.16
+  localparam int unsigned ThreshFracWidth = 16;
   localparam int unsigned DwellIdWidth = 2;
   localparam int unsigned BlockSlew = 4096;
   localparam int unsigned HoldinPieceMax = 48;
@@ -58,6 +62,7 @@ package apd_acq_pkg;
     logic                        verify;        // maximum taken inside the verify window
     logic [DwellIdWidth-1:0]     dwell_id;
     logic [EnergyShiftWidth-1:0] energy_shift;
+    logic [SegLenWidth-1:0]      seg_len;       // M, sets the offset removed from a coherent sum
   } seg_tag_t;
 
   // Offer from control for a segment that starts in this cycle
@@ -83,6 +88,14 @@ package apd_acq_pkg;
     seg_word_t    word;
   } replay_t;
 
+  // Hypotheses of the verify window
+  typedef struct packed {
+    logic                   valid;
+    logic [AcqHypWidth-1:0] index;
+  } window_hyp_t;
+
+  typedef window_hyp_t [WindowSize-1:0] window_t;
+
   typedef struct packed {
     logic signed [CohWidth-1:0] re;
     logic signed [CohWidth-1:0] im;
@@ -94,6 +107,26 @@ package apd_acq_pkg;
     logic [PassWidth-1:0] pass;
     seg_tag_t             tag;
   } drain_t;
+
+  // Drain controls shared by the sixteen lanes, one group of fields per pipeline stage
+  typedef struct packed {
+    logic                        select;       // stage 0, capture the shadow at the chain head
+    logic                        square;       // stage 1, form the power
+    logic [PowerWidth-1:0]       half;         // rounding term of the energy shift
+    logic                        scale;        // stage 2, shift the power
+    logic [EnergyShiftWidth-1:0] shift;
+    logic                        update;       // stage 3, read-modify-write
+    logic                        load;
+    logic                        odd;          // the cell is the high half of its row
+    logic                        rd_en;
+    logic [RowWidth-1:0]         rd_addr;
+    logic                        wr_en;
+    logic [RowWidth-1:0]         wr_addr;
+    logic                        clear;        // stage 0 of the last segment, result cleared
+    logic                        evaluate;     // stage 4, cell of the last segment
+    logic [MemberWidth-1:0]      eval_member;
+    logic [PassWidth-1:0]        eval_pass;
+  } lane_ctrl_t;
 
   // Per-lane evaluation result
   typedef struct packed {
@@ -129,42 +162,82 @@ package apd_acq_pkg;
     return rounded[SampleWidth-1:0];
   endfunction
 
+  // Cell after a segment, written in the first segment of a dwell and added in the others
+  function automatic logic [CellWidth-1:0] next_cell(
+      input logic load, input logic [CellWidth-1:0] value, input logic [EnergyWidth-1:0] energy);
+    logic [CellWidth:0] total;
+    total = {1'b0, value} + (CellWidth + 1)'(energy);
+    if (load) return CellWidth'(energy);
+    return total[CellWidth] ? '1 : total[CellWidth-1:0];
+  endfunction
+
   function automatic logic [CellWidth-1:0] add_saturate(input logic [CellWidth-1:0] value,
-                                                        input logic [PowerWidth-1:0] energy);
+                                                        input logic [EnergyWidth-1:0] energy);
     logic [CellWidth:0] total;
     total = {1'b0, value} + (CellWidth + 1)'(energy);
     return total[CellWidth] ? '1 : total[CellWidth-1:0];
   endfunction
 
-  // Square of a coherent part, at most 511^2
-  function automatic logic [PowerWidth-2:0] square(input logic signed [CohWidth-1:0] value);
-    logic [CohWidth-1:0] magnitude;
-    magnitude = value[CohWidth-1] ? CohWidth'(-value) : CohWidth'(value);
-    return (PowerWidth - 1)'(magnitude) * (PowerWidth - 1)'(magnitude);
+  // Power of a coherent sum plus a rounding term, below 2^20. Each magnitude is taken in ones'
+  // complement and corrected by one extra row, and each square sums only the partial products on
+  // and above its diagonal, so one carry-save tree holds both parts.
+  function automatic logic [PowerWidth-1:0] power(input coh_t value,
+                                                  input logic [PowerWidth-1:0] half);
+    logic [  MagWidth-1:0] magnitude[2];
+    logic                  negative [2];
+    logic [PowerWidth-1:0] total;
+    negative[0] = value.re[CohWidth-1];
+    negative[1] = value.im[CohWidth-1];
+    magnitude[0] = value.re[MagWidth-1:0] ^ {MagWidth{negative[0]}};
+    magnitude[1] = value.im[MagWidth-1:0] ^ {MagWidth{negative[1]}};
+    total = half;
+    for (int part = 0; part < 2; part++) begin
+      for (int bit_index = 0; bit_index < MagWidth; bit_index++) begin
+        logic [PowerWidth-1:0] row;
+        row = PowerWidth'(magnitude[part] >> (bit_index + 1)) << (2 * bit_index + 2);
+        row[2*bit_index] = 1'b1;
+        total = total + (magnitude[part][bit_index] ? row : '0);
+      end
+      total = total + (negative[part] ? PowerWidth'({magnitude[part], 1'b1}) : '0);
+    end
+    return total;
   endfunction
 
-  // Rounded right shift of a segment power
-  function automatic logic [PowerWidth-1:0] scale_power(input logic [PowerWidth-2:0] square_re,
-                                                        input logic [PowerWidth-2:0] square_im,
-                                                        input logic [EnergyShiftWidth-1:0] shift);
-    logic [PowerWidth+1:0] total;
-    logic [PowerWidth+1:0] half;
-    half  = (shift == 0) ? '0 : ((PowerWidth + 2)'(1) << (shift - 1));
-    total = (PowerWidth + 2)'(square_re) + (PowerWidth + 2)'(square_im) + half;
-    return PowerWidth'(total >> shift);
+  // Rounding term of an energy shift
+  function automatic logic [PowerWidth-1:0] power_half(input logic [EnergyShiftWidth-1:0] shift);
+    return (shift == '0) ? '0 : (PowerWidth'(1) << (shift - 1'b1));
   endfunction
 
-  // Coherent accumulation, saturating at +-CohMax
+  // Sample plus 8, an unsigned 4-bit value
+  function automatic logic [SampleWidth-1:0] offset_term(
+      input logic signed [SampleWidth-1:0] value);
+    return {~value[SampleWidth-1], value[SampleWidth-2:0]};
+  endfunction
+
+  // Coherent accumulation in offset binary. Each term is the sample plus 8 (the sign bit
+  // inverted), so the add is four bits wide with an increment above, and the sum is restarted at
+  // -8 M to remove the offset. The arithmetic is modulo 2^10 and the final sum is exact.
+  function automatic logic signed [CohWidth-1:0] accumulate_offset(
+      input logic [CohWidth-1:0] sum, input logic [SampleWidth-1:0] term, input logic restart,
+      input logic [CohWidth-1:0] preload);
+    logic [ CohWidth-1:0] base;
+    logic [SampleWidth:0] low;
+    base = restart ? preload : sum;
+    low  = {1'b0, base[SampleWidth-1:0]} + {1'b0, term};
+    return {
+      base[CohWidth-1:SampleWidth] + (CohWidth - SampleWidth)'(low[SampleWidth]),
+      low[SampleWidth-1:0]
+    };
+  endfunction
+
+  // Coherent accumulation. A pass holds at most 64 samples of magnitude 7, so the sum stays
+  // inside +-448 and needs no saturation.
   function automatic logic signed [CohWidth-1:0] accumulate(
       input logic signed [CohWidth-1:0] sum, input logic signed [SampleWidth-1:0] value,
-      input logic negate, input logic restart);
-    logic signed [CohWidth:0] total;
-    logic signed [CohWidth:0] term;
-    term  = negate ? -(CohWidth + 1)'(value) : (CohWidth + 1)'(value);
-    total = restart ? term : (CohWidth + 1)'(sum) + term;
-    if (total > (CohWidth + 1)'(CohMax)) return CohWidth'(CohMax);
-    if (total < -(CohWidth + 1)'(CohMax)) return CohWidth'(-CohMax);
-    return total[CohWidth-1:0];
+      input logic restart);
+    logic signed [CohWidth-1:0] base;
+    base = restart ? '0 : sum;
+    return base + {{(CohWidth - SampleWidth) {value[SampleWidth-1]}}, value};
   endfunction
 
 endpackage

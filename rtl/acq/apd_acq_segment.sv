@@ -3,27 +3,29 @@ module apd_acq_segment
   import apd_pkg::*;
   import apd_acq_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    // The early and late chips, shaped replica, epoch and phase are for the tracking units
+    input logic clk,
+    input logic rst_n,
+    // The early and late chips, shaped replica and epoch are for the tracking units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  replica_t     codegen_acq_replica,
+    input replica_t codegen_acq_replica,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  seg_offer_t   ctrl_segment_offer,
-    input  logic         ctrl_segment_abort,    // voids the segments in collection and replay
-    output logic         segment_ctrl_start,    // a segment takes the offer in this cycle
-    output logic         segment_ctrl_step,     // a stored sample stepped the code
+    input seg_offer_t ctrl_segment_offer,
+    input logic ctrl_segment_abort,  // voids the segments in collection and replay
+    output logic segment_ctrl_start,  // a segment takes the offer in this cycle
+    output logic segment_ctrl_step,  // a stored sample stepped the code
+    output logic [HalfChipWidth-1:0] segment_ctrl_phase,
     output replay_ctrl_t segment_line_ctrl_p1,
-    output seg_word_t    segment_line_word_p1
+    output seg_word_t segment_line_word_p1
 );
 
   // INPUT REGISTER
   typedef struct packed {
-    logic             valid;
-    logic             slewing;
+    logic                     valid;
+    logic                     slewing;
     bb_cplx_t sample;
-    logic             prompt;
-    logic             step;
+    logic                     prompt;
+    logic                     step;
+    logic [HalfChipWidth-1:0] phase;
   } input_t;
 
   input_t replica_q;
@@ -35,6 +37,7 @@ module apd_acq_segment
     replica_d.sample  = codegen_acq_replica.sample;
     replica_d.prompt  = codegen_acq_replica.prompt;
     replica_d.step    = codegen_acq_replica.step;
+    replica_d.phase   = codegen_acq_replica.phase;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,6 +69,7 @@ module apd_acq_segment
 
   assign segment_ctrl_start = store && store_first;
   assign segment_ctrl_step  = store && replica_q.step;
+  assign segment_ctrl_phase = replica_q.phase;
 
   always_comb begin
     store_word.sample.re = requantize(PromptWidth'(replica_q.sample.re), store_shift);

@@ -11,6 +11,7 @@ module apd_tb_acq_smoke
     input  logic                              replica_prompt,
     input  logic                              replica_step,
     input  logic                              replica_slewing,
+    input  logic        [  HalfChipWidth-1:0] replica_phase,
     input  logic                              prompt_valid,
     input  logic signed [    PromptWidth-1:0] prompt_re,
     input  logic signed [    PromptWidth-1:0] prompt_im,
@@ -19,7 +20,7 @@ module apd_tb_acq_smoke
     input  logic        [  DwellLenWidth-1:0] cfg_dwell_len,
     input  logic        [                4:0] cfg_energy_shift,
     input  logic        [                3:0] cfg_input_shift,
-    input  logic        [               15:0] cfg_thresh_mult,
+    input  logic        [               23:0] cfg_thresh_mult,
     input  logic        [                3:0] cfg_floor_shift,
     input  logic        [                3:0] cfg_verify_a,
     input  logic        [                3:0] cfg_verify_b,
@@ -73,6 +74,7 @@ module apd_tb_acq_smoke
     codegen_acq_replica.prompt    = replica_prompt;
     codegen_acq_replica.step      = replica_step;
     codegen_acq_replica.slewing   = replica_slewing;
+    codegen_acq_replica.phase     = replica_phase;
     carrier_acq_prompt.valid      = prompt_valid;
     carrier_acq_prompt.value.re   = prompt_re;
     carrier_acq_prompt.value.im   = prompt_im;

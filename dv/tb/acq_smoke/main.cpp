@@ -48,6 +48,7 @@ struct CodeSource {
   int64_t slew_left = 0;
   int64_t slewed_total = 0;
   bool busy = false;
+  uint64_t slew_end_cycle = 0;  // cycle in which busy last fell
 
   uint8_t chip(int64_t half) const {
     const int64_t period = static_cast<int64_t>(chips.size());
@@ -80,6 +81,13 @@ struct CodeSource {
   }
 
   uint8_t prompt() const { return chip(prompt_half); }
+  // Prompt half-chip index in the period, as the code generator reports it
+  uint32_t half_chip_index() const {
+    const int64_t period_half = 2 * static_cast<int64_t>(chips.size());
+    int64_t value = prompt_half % period_half;
+    if (value < 0) value += period_half;
+    return static_cast<uint32_t>(value);
+  }
   uint8_t received() const { return chip(free_half - delay); }
 };
 
@@ -92,6 +100,7 @@ struct StoredSample {
 };
 
 struct Segment {
+  uint64_t first_cycle = 0;
   uint64_t last_cycle = 0;
   std::vector<uint32_t> energy;  // per hypothesis
   int state = 0;                 // 0 unknown, 1 used, 2 unused
@@ -142,6 +151,8 @@ struct Bench {
   // code generator stand-in handshake
   uint64_t slew_requests = 0;
   int64_t last_slew_count = -1;
+  uint64_t verified_pulses = 0;
+  std::vector<uint64_t> sample_cycles;  // cycle of every stored sample
 
   Bench(int argc, char** argv) : args(argc, argv), rng(args.integer("seed", 1), "acq_smoke") {
     context->commandArgs(argc, argv);
@@ -162,7 +173,7 @@ struct Bench {
     dut->cfg_dwell_len = args.integer("dwell_len", 8);
     dut->cfg_energy_shift = energy_shift;
     dut->cfg_input_shift = input_shift;
-    dut->cfg_thresh_mult = args.integer("thresh_mult", 1000);
+    dut->cfg_thresh_mult = args.integer("thresh_mult", 256000);
     dut->cfg_floor_shift = 3;
     dut->cfg_verify_a = 2;
     dut->cfg_verify_b = 3;
@@ -196,6 +207,7 @@ struct Bench {
   void close_segment() {
     if (no_model) return;
     Segment segment;
+    segment.first_cycle = sample_cycles[sample_cycles.size() - seg_len];
     segment.last_cycle = cycle;
     segment.energy.assign(kHypotheses, 0);
     const size_t first = samples.size() - seg_len;
@@ -307,6 +319,7 @@ struct Bench {
   // Forgets everything the engine loses in a reset
   void model_reset() {
     samples.clear();
+    sample_cycles.clear();
     history.clear();
     segments.clear();
     events.clear();
@@ -346,11 +359,13 @@ struct Bench {
       dut->replica_prompt = code.prompt();
       dut->replica_step = step;
       dut->replica_slewing = slewing;
+      dut->replica_phase = code.half_chip_index();
       if (!slewing && !in_reset) {
         if (step) history.push_back(code.prompt());
         samples.push_back(StoredSample{requantize(re, input_shift), requantize(im, input_shift),
                                        code.prompt(), step,
                                        static_cast<int64_t>(history.size())});
+        sample_cycles.push_back(cycle);
         if (samples.size() % seg_len == 0) {
           close_segment();
           // The segment collecting at a state change is voided as well
@@ -366,8 +381,15 @@ struct Bench {
       dut->prompt_re = static_cast<int>(std::lround(signal + sigma * rng.normal()));
       dut->prompt_im = static_cast<int>(std::lround(sigma * rng.normal()));
     }
+    // The code generator drops a slew in IDLE
+    if (dut->ctrl_state == kStateIdle && code.busy) {
+      code.busy = false;
+      code.slew_left = 0;
+    }
+    if (dut->slew_busy && !code.busy) code.slew_end_cycle = cycle;
     dut->slew_busy = code.busy;
     dut->eval();
+    verified_pulses += dut->verified;
     if (!in_reset && !no_model) monitor();
 
     // Slew handshake of the stand-in code generator
@@ -396,7 +418,22 @@ struct Bench {
 
   // DWELL MODEL CHECKS
   uint64_t threshold_for(uint64_t floor_value, uint64_t mult) const {
-    return std::min<uint64_t>((floor_value * mult) >> 8, kCellMax);
+    return std::min<uint64_t>((floor_value * mult) >> 16, kCellMax);
+  }
+
+  // Verify window around the centre. Hypotheses k and k + 2P are the same code phase, so a
+  // window that leaves the line continues 2P inside it when 2P is at most 4096.
+  bool in_window(int k) const {
+    const int period_half = 2 * static_cast<int>(code.chips.size());
+    for (int offset = -2; offset <= 2; ++offset) {
+      int candidate = centre + offset;
+      if (candidate < 0 || candidate >= kHypotheses) {
+        if (period_half > kHypotheses) continue;
+        candidate += candidate < 0 ? period_half : -period_half;
+      }
+      if (candidate == k) return true;
+    }
+    return false;
   }
 
   // Checks the status of a dwell just decided against the model cells
@@ -411,7 +448,7 @@ struct Bench {
           const int k = 256 * g + 16 * m + s;
           sum += cells[k];
           if (cells[k] > threshold) ++crossings;
-          if (verify && std::abs(k - centre) > 2) continue;
+          if (verify && !in_window(k)) continue;
           if (best < 0 || cells[k] > cells[best]) best = k;
         }
       }
@@ -702,6 +739,160 @@ int run_training(Bench& bench) {
   return 0;
 }
 
+// Searches until a detection and returns its peak, or -1
+int search_to_detection(Bench& bench) {
+  const uint64_t dwell_cycles =
+      static_cast<uint64_t>(bench.dut->cfg_dwell_len + 3) * bench.seg_len * kSlot;
+  bool detected = false;
+  bench.run_until(
+      [&] {
+        detected = detected || bench.dut->detect;
+        return detected;
+      },
+      kFillCycles + 8 * dwell_cycles, false);
+  if (!CHECK(detected, "no detection within 8 dwells")) return -1;
+  return bench.dut->status_peak_index;
+}
+
+// Every used segment that ends after a cycle must start after the slew that was running then
+void check_segments_after_slew(Bench& bench, uint64_t since) {
+  int checked = 0;
+  for (size_t index = 0; index < bench.segments.size(); ++index) {
+    const Segment& segment = bench.segments[index];
+    if (segment.state != 1 || segment.last_cycle <= since) continue;
+    ++checked;
+    CHECK(segment.first_cycle > bench.code.slew_end_cycle,
+          "segment %zu starts at cycle %llu, before the slew ended at %llu", index,
+          static_cast<unsigned long long>(segment.first_cycle),
+          static_cast<unsigned long long>(bench.code.slew_end_cycle));
+  }
+  CHECK(checked > 0, "no used segment after the slew");
+}
+
+// A peak next to an edge of the line drifts across it between search and verify. Verify must
+// follow it to the alias 2P half-chips inside the line and slew by that alias.
+int run_verify_wrap(Bench& bench) {
+  const int64_t period_half = 2 * static_cast<int64_t>(bench.code.chips.size());
+  const uint64_t dwell_cycles =
+      static_cast<uint64_t>(bench.dut->cfg_dwell_len + 3) * bench.seg_len * kSlot;
+  bench.run_until([] { return false; }, kSlot * 64, false);
+  bench.enter(kStateSearch);
+  const int peak = search_to_detection(bench);
+  if (peak < 0) return 1;
+  CHECK(aliases(peak, bench.code.delay, period_half), "search peak %d is not the delay %lld", peak,
+        static_cast<long long>(bench.code.delay));
+  CHECK(peak <= 1 || peak >= kHypotheses - 2, "search peak %d is not next to an edge", peak);
+  bench.centre = peak;
+
+  // The received code moves across the edge before verify starts
+  bench.code.delay += bench.args.integer("drift", 1);
+  bench.run_until([] { return false; }, 20, false);
+  bench.enter(kStateVerify);
+  bool verified = false;
+  bool failed = false;
+  bench.run_until(
+      [&] {
+        verified = verified || bench.dut->verified;
+        failed = failed || bench.dut->verify_fail;
+        return verified || failed;
+      },
+      6 * dwell_cycles + 4096ull * 16 * 4, true);
+  CHECK(verified && !failed, "verify did not pass");
+  apd::Report::get().note("search peak %d, verify centre %d, slewed %lld half-chips", peak,
+                          bench.centre, static_cast<long long>(bench.code.slewed_total));
+  CHECK(aliases(bench.code.slewed_total, bench.code.delay, period_half),
+        "slewed %lld half-chips against a delay of %lld",
+        static_cast<long long>(bench.code.slewed_total), static_cast<long long>(bench.code.delay));
+  return 0;
+}
+
+// IDLE in the middle of a block slew drops it. A search restart in the cycle in which the next
+// block slew is accepted must wait for that slew and raise no second request.
+int run_slew_state_change(Bench& bench) {
+  const uint64_t dwell_cycles =
+      static_cast<uint64_t>(bench.dut->cfg_dwell_len + 3) * bench.seg_len * kSlot;
+  const uint64_t slew_cycles = 4096ull * 16 * 4;
+  bench.signal_on = false;
+  bench.run_until([] { return false; }, kSlot * 64, false);
+  bench.enter(kStateSearch);
+
+  // IDLE while slewing
+  bench.run_until([&] { return bench.code.busy; }, kFillCycles + 4 * dwell_cycles, false);
+  if (!CHECK(bench.code.busy, "no block slew started")) return 1;
+  bench.run_until([] { return false; }, 1000, false);
+  uint64_t requests = bench.slew_requests;
+  bench.abort_in_flight();
+  bench.enter(kStateIdle);
+  bench.training_expected = true;
+  bench.run_until([] { return false; }, 2000, false);
+  CHECK(!bench.code.busy && bench.slew_requests == requests && !bench.dut->slew_valid,
+        "a slew request in IDLE");
+
+  // Search restart in the cycle of an acceptance
+  bench.enter(kStateSearch);
+  bench.run_until([&] { return bench.dut->slew_valid && !bench.code.busy; },
+                  kFillCycles + 4 * dwell_cycles, false);
+  if (!CHECK(bench.dut->slew_valid, "no block slew after the return from IDLE")) return 1;
+  requests = bench.slew_requests;
+  bench.abort_in_flight();
+  bench.enter(kStateSearch);
+  bench.run_until([] { return true; }, 1, false);
+  const uint64_t race_cycle = bench.cycle;
+  CHECK(bench.slew_requests == requests + 1 && bench.code.busy,
+        "the slew was not accepted with the restart");
+  bench.run_until([&] { return !bench.code.busy; }, slew_cycles, false);
+  CHECK(bench.slew_requests == requests + 1, "a second request while the first slew ran");
+  const unsigned dwells = bench.dut->status_dwell_count;
+  bench.run_until([&] { return bench.dut->status_dwell_count != dwells; }, 2 * dwell_cycles,
+                  false);
+  CHECK(bench.dut->status_dwell_count == dwells + 1, "no dwell after the slew");
+  check_segments_after_slew(bench, race_cycle);
+  CHECK(bench.dut->detect == 0 && bench.dut->status_detect_count == 0, "detection on noise");
+  return 0;
+}
+
+// The supervisor leaves verify while the final slew runs (or in the cycle it is accepted). The
+// engine must not report verified, and the new search must dwell only after the slew.
+int run_verify_slew_abort(Bench& bench) {
+  const int64_t period_half = 2 * static_cast<int64_t>(bench.code.chips.size());
+  const uint64_t dwell_cycles =
+      static_cast<uint64_t>(bench.dut->cfg_dwell_len + 3) * bench.seg_len * kSlot;
+  const bool race = bench.args.has("race");
+  bench.run_until([] { return false; }, kSlot * 64, false);
+  bench.enter(kStateSearch);
+  const int peak = search_to_detection(bench);
+  if (peak < 0) return 1;
+  bench.centre = peak;
+  bench.run_until([] { return false; }, 20, false);
+  bench.enter(kStateVerify);
+
+  // Up to the acceptance, then into the slew unless the switch races it
+  bench.run_until(
+      [&] { return (bench.dut->slew_valid && !bench.code.busy) || bench.dut->verify_fail; },
+      6 * dwell_cycles, true);
+  if (!CHECK(bench.dut->slew_valid && !bench.code.busy, "verify did not request its slew")) return 1;
+  if (!race) {
+    bench.run_until([] { return false; }, 300, true);
+    CHECK(bench.code.busy, "the slew ended too early for the test");
+  }
+  const uint64_t switch_cycle = bench.cycle;
+  bench.abort_in_flight();
+  bench.enter(kStateSearch);
+  bench.run_until([&] { return !bench.code.busy; }, 4096ull * 16 * 4, false);
+  CHECK(bench.slew_requests == 1, "%llu slew requests", static_cast<unsigned long long>(bench.slew_requests));
+  CHECK(bench.verified_pulses == 0, "verified reported after the supervisor left verify");
+
+  // The code now sits at the delay less the slew
+  const int again = search_to_detection(bench);
+  if (again < 0) return 1;
+  CHECK(aliases(again, bench.code.delay - bench.code.slewed_total, period_half),
+        "search peak %d after a slew of %lld against a delay of %lld", again,
+        static_cast<long long>(bench.code.slewed_total), static_cast<long long>(bench.code.delay));
+  check_segments_after_slew(bench, switch_cycle);
+  CHECK(bench.verified_pulses == 0, "verified reported after the supervisor left verify");
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -731,6 +922,12 @@ int main(int argc, char** argv) {
     run_reset(bench);
   } else if (test == "training") {
     run_training(bench);
+  } else if (test == "verify_wrap") {
+    run_verify_wrap(bench);
+  } else if (test == "slew_state_change") {
+    run_slew_state_change(bench);
+  } else if (test == "verify_slew_abort") {
+    run_verify_slew_abort(bench);
   } else if (test == "speed") {
     // Back-to-back used segments, the heaviest load of the engine
     bench.signal_on = false;
