@@ -55,7 +55,13 @@ Every output is a flop. After reset all outputs are zero.
 Modes
 -----
 
-The unit decodes its mode from ``supervisor_carrier_ctrl.state``.
+The unit decodes its mode from ``supervisor_carrier_ctrl.state`` and
+``entry`` into a register, so every column of the table below changes one
+cycle after the state. A replica sample in the first cycle of CODE_PULLIN is
+therefore not despread, and the first update that sees CARRIER_SWEEP (and its
+entry) is the first to start after that cycle. The lock flags are the
+exception. They restart from the state itself, because the supervisor acts on
+them in the cycle after it changes state.
 
 ==================  =========  =========  ==============  ========  ===============  ======================
 State               Prompt     Arms, AGC  Loop filter     Sweep     Lock detector    Doppler word
@@ -79,7 +85,7 @@ Prompt despreader
 -----------------
 
 For every replica sample with ``valid`` set and ``slewing`` clear, and with the
-state at CODE_PULLIN or later, the despreader forms
+mode at CODE_PULLIN or later, the despreader forms
 
 .. code-block:: text
 
@@ -260,7 +266,7 @@ sweep (S becomes S + (V1 >>> 24)) and clears V1 and V2. After a carrier loss
 the sweep therefore restarts from the last tracked frequency. After a failed
 verification V1 is already zero and the sweep resumes where it stopped.
 
-The Doppler word changes only at a loop update, and is cleared on the first
+The Doppler word changes only at a loop update, and is cleared on the second
 clock edge in any state below CARRIER_SWEEP. The front end changes only its
 increment, so the NCO phase stays continuous across sweep steps, reversals and
 every update.
@@ -313,7 +319,9 @@ The detector runs in three phases.
 ``carrier_supervisor_settled`` is asserted after ``settle_len`` consecutive
 updates with lock asserted in CARRIER_TRACK or later. Lock implies preliminary
 lock, and settled implies lock. On entry into CARRIER_SWEEP and below it the
-detector restarts in search with every flag clear. A running false-lock skip
+detector restarts in search with every flag clear. The flags clear on the
+first clock edge after the state changes, and the dumps restart one edge
+later. A running false-lock skip
 survives the entry and is cleared only below CARRIER_SWEEP.
 
 A beat note that crosses the short threshold while the sweep passes the signal
@@ -516,7 +524,8 @@ Assertions
 ~~~~~~~~~~
 
 The checker ``apd_carrier_checker`` is bound into every instance of
-``apd_carrier``. It asserts that:
+``apd_carrier``. It judges the mode by the receive state of the previous
+cycle, which is the state the unit acts on, and asserts that:
 
 - the sweep steps only in CARRIER_SWEEP, and never while preliminary lock or
   lock is asserted,

@@ -19,11 +19,19 @@ module apd_carrier_checker
     input logic                           lockdet_carrier_busy
 );
 
+  // The unit acts on the receive state of the previous cycle
   rx_state_e state;
   logic      below_sweep;
   logic      sample_taken;
 
-  assign state = supervisor_carrier_ctrl.state;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= RxIdle;
+    end else begin
+      state <= supervisor_carrier_ctrl.state;
+    end
+  end
+
   assign below_sweep = state < RxCarrierSweep;
   assign sample_taken = codegen_carrier_replica.valid && !codegen_carrier_replica.slewing
                       && state >= RxCodePullin;

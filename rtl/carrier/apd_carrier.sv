@@ -18,19 +18,35 @@ module apd_carrier
 );
 
   // MODE
+  // Register the decoded mode to cut the fanout of the state into some 800
+  // flops. The unit then follows the receive state one cycle late, except for
+  // the lock flags, which restart from the state itself.
   rx_state_e     state;
-  carrier_mode_t mode;
+  carrier_mode_t mode_next;
+  carrier_mode_t mode_q;
 
   assign state = supervisor_carrier_ctrl.state;
 
   always_comb begin
-    mode.arms_on     = state >= RxCodePullin;
-    mode.loop_on     = state >= RxCarrierSweep;
-    mode.sweep_state = state == RxCarrierSweep;
-    mode.verify_on   = state >= RxCarrierVerify;
-    mode.track_on    = state >= RxCarrierTrack;
-    mode.sweep_entry = supervisor_carrier_ctrl.entry && state == RxCarrierSweep;
+    mode_next.arms_on     = state >= RxCodePullin;
+    mode_next.loop_on     = state >= RxCarrierSweep;
+    mode_next.sweep_state = state == RxCarrierSweep;
+    mode_next.verify_on   = state >= RxCarrierVerify;
+    mode_next.track_on    = state >= RxCarrierTrack;
+    mode_next.sweep_entry = supervisor_carrier_ctrl.entry && state == RxCarrierSweep;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= '0;
+    end else begin
+      mode_q <= mode_next;
+    end
+  end
+
+  logic flag_restart;
+
+  assign flag_restart = ~mode_next.loop_on | mode_next.sweep_entry;
 
   // CONFIGURATION AT THE HALF-SYMBOL
   logic         hsym_take;
@@ -38,7 +54,7 @@ module apd_carrier
   loop_cfg_t    loop_cfg;
   lockdet_cfg_t lockdet_cfg;
 
-  assign hsym_take = symsync_carrier_hsym.valid & mode.arms_on;
+  assign hsym_take = symsync_carrier_hsym.valid & mode_q.arms_on;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,7 +103,7 @@ module apd_carrier
       .replica_despread_sample (codegen_carrier_replica.sample),
       .replica_despread_shaped (codegen_carrier_replica.shaped),
       .hsym_despread_valid     (symsync_carrier_hsym.valid),
-      .carrier_despread_arms_on(mode.arms_on),
+      .carrier_despread_arms_on(mode_q.arms_on),
       .carrier_chain_prompt    (carrier_chain_prompt),
       .despread_loop_dump      (despread_loop_dump)
   );
@@ -106,11 +122,11 @@ module apd_carrier
       .rst_n                    (rst_n),
       .despread_loop_dump       (despread_loop_dump),
       .carrier_loop_cfg         (loop_cfg),
-      .carrier_loop_on          (mode.loop_on),
-      .carrier_loop_sweep_state (mode.sweep_state),
-      .carrier_loop_verify_on   (mode.verify_on),
-      .carrier_loop_track_on    (mode.track_on),
-      .carrier_loop_sweep_entry (mode.sweep_entry),
+      .carrier_loop_on          (mode_q.loop_on),
+      .carrier_loop_sweep_state (mode_q.sweep_state),
+      .carrier_loop_verify_on   (mode_q.verify_on),
+      .carrier_loop_track_on    (mode_q.track_on),
+      .carrier_loop_sweep_entry (mode_q.sweep_entry),
       .lockdet_loop_prelock     (carrier_supervisor_prelock),
       .lockdet_loop_lock        (carrier_supervisor_lock),
       .lockdet_loop_skip        (lockdet_loop_skip),
@@ -137,9 +153,10 @@ module apd_carrier
       .rst_n                          (rst_n),
       .loop_lockdet_power             (loop_lockdet_power),
       .carrier_lockdet_cfg            (lockdet_cfg),
-      .carrier_lockdet_on             (mode.loop_on),
-      .carrier_lockdet_track_on       (mode.track_on),
-      .carrier_lockdet_sweep_entry    (mode.sweep_entry),
+      .carrier_lockdet_on             (mode_q.loop_on),
+      .carrier_lockdet_track_on       (mode_q.track_on),
+      .carrier_lockdet_sweep_entry    (mode_q.sweep_entry),
+      .carrier_lockdet_flag_restart   (flag_restart),
       .carrier_supervisor_prelock     (carrier_supervisor_prelock),
       .carrier_supervisor_lock        (carrier_supervisor_lock),
       .carrier_supervisor_settled     (carrier_supervisor_settled),

@@ -10,6 +10,7 @@ module apd_carrier_lockdet
     input logic carrier_lockdet_on,  // CARRIER_SWEEP or later
     input logic carrier_lockdet_track_on,
     input logic carrier_lockdet_sweep_entry,
+    input logic carrier_lockdet_flag_restart,  // same-cycle state, for the flags alone
     output logic carrier_supervisor_prelock,
     output logic carrier_supervisor_lock,
     output logic carrier_supervisor_settled,
@@ -33,11 +34,17 @@ module apd_carrier_lockdet
 
   lock_phase_e       phase_q;
   logic              restart;
+  logic              flag_restart;
   logic              evaluate_q;
   logic        [4:0] eval_step_q;
   logic              dump_end;
 
   assign restart = ~carrier_lockdet_on | carrier_lockdet_sweep_entry;
+
+  // The supervisor reads the flags in the cycle after a state change, so they
+  // restart from the state itself and not from the registered mode.
+  assign flag_restart = restart | carrier_lockdet_flag_restart;
+
   assign lockdet_carrier_busy = evaluate_q;
 
   // DUMP SUMS
@@ -214,7 +221,7 @@ module apd_carrier_lockdet
       prelock_q <= 1'b0;
       lock_q    <= 1'b0;
       clear_q   <= 1'b0;
-    end else if (restart) begin
+    end else if (flag_restart) begin
       phase_q   <= PhaseSearch;
       prelock_q <= 1'b0;
       lock_q    <= 1'b0;
@@ -287,7 +294,7 @@ module apd_carrier_lockdet
     if (!rst_n) begin
       settle_count_q <= '0;
       settled_q      <= 1'b0;
-    end else if (restart || !lock_q || !carrier_lockdet_track_on) begin
+    end else if (flag_restart || !lock_q || !carrier_lockdet_track_on) begin
       settle_count_q <= '0;
       settled_q      <= 1'b0;
     end else if (loop_lockdet_power.valid) begin

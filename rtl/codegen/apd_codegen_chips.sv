@@ -21,6 +21,7 @@ module apd_codegen_chips
   logic [              3:0] taps_q;  // half-chips h-2 .. h+1
   logic [HalfChipWidth-1:0] phase_last_q;  // 2P - 1
   logic [HalfChipWidth-1:0] phase_reload_q;  // 2P - 3
+  logic                     reset_restart_q;  // first cycle after reset
   logic                     slew_active_q;
   logic                     slew_advance_q;
   logic [    SlewWidth-1:0] slew_left_q;
@@ -45,6 +46,7 @@ module apd_codegen_chips
   logic                     register_step;
   logic                     lfsr_step;
   logic                     lfsr_reload;
+  logic                     restart_load;
   logic                     unused_rate;
 
   function automatic logic [LfsrStagesMax-1:0] stage_mask(input logic [LfsrLenWidth-1:0] len);
@@ -86,11 +88,24 @@ module apd_codegen_chips
   assign chip0 = code_chip(init1, init2, cfg_len1, cfg_len2, hostif_chips_cfg.gold);
   assign chip1 = code_chip(start1_chip1, start2_chip1, cfg_len1, cfg_len2, hostif_chips_cfg.gold);
 
+  // The first cycle after reset loads the taps and LFSRs as IDLE does, because
+  // their start values come from the configuration. No step can meet this
+  // load, since the NCO carry and the slew are clear after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_restart_q <= 1'b1;
+    end else if (reset_restart_q) begin
+      reset_restart_q <= 1'b0;
+    end
+  end
+
+  assign restart_load = mode_chips_restart | reset_restart_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_last_q   <= '0;
       phase_reload_q <= '0;
-    end else if (mode_chips_restart) begin
+    end else if (restart_load) begin
       phase_last_q   <= {hostif_chips_cfg.period, 1'b0} - HalfChipWidth'(1);
       phase_reload_q <= {hostif_chips_cfg.period, 1'b0} - HalfChipWidth'(3);
     end
@@ -133,7 +148,7 @@ module apd_codegen_chips
     if (!rst_n) begin
       chips_output_phase_q <= HalfChipWidth'(RestartHalfChip);
       taps_q               <= '0;
-    end else if (mode_chips_restart) begin
+    end else if (restart_load) begin
       chips_output_phase_q <= HalfChipWidth'(RestartHalfChip);
       taps_q               <= {chip1, chip1, chip0, chip0};
     end else if (register_step) begin
@@ -147,7 +162,7 @@ module apd_codegen_chips
     if (!rst_n) begin
       lfsr1_q <= '0;
       lfsr2_q <= '0;
-    end else if (mode_chips_restart) begin
+    end else if (restart_load) begin
       lfsr1_q <= start1_chip2;
       lfsr2_q <= start2_chip2;
     end else if (lfsr_step) begin

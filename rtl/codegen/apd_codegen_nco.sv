@@ -20,7 +20,7 @@ module apd_codegen_nco
   localparam int unsigned Stages = 9;
   localparam int unsigned LowWidth = CodeNcoWidth / 2;
   localparam int unsigned HighWidth = CodeNcoWidth - LowWidth;
-  localparam int unsigned DivStepWidth = 5;
+  localparam int unsigned DivStepWidth = $clog2(HalfChipLenWidth / 2);
   localparam int unsigned DivisorWidth = 20;
   localparam logic signed [CodeOffsetWidth-1:0] OffsetMax = {1'b0, {(CodeOffsetWidth - 1) {1'b1}}};
   localparam logic signed [CodeOffsetWidth-1:0] OffsetMin = {1'b1, {(CodeOffsetWidth - 1) {1'b0}}};
@@ -167,60 +167,90 @@ module apd_codegen_nco
   end
 
   // HALF-CHIP LENGTH
+  localparam int unsigned DivSteps = HalfChipLenWidth / 2;
+  localparam logic [DivisorWidth-1:0] DivStart = DivisorWidth'(1) << (30 - HalfChipLenWidth);
+
   logic [    DivStepWidth-1:0] div_count_q;
   logic [    DivisorWidth-1:0] div_rem_q;
-  logic [HalfChipLenWidth-2:0] div_quot_q;
+  logic [HalfChipLenWidth-3:0] div_quot_q;
+  logic                        length_pending_q;  // no length formed since reset
+  logic [                 1:0] length_load_q;  // refresh product, then distances
   logic [    DivisorWidth-1:0] divisor;
-  logic [      DivisorWidth:0] div_shifted;
-  logic                        div_take;
+  logic [    DivisorWidth-1:0] div_rem_in;
+  logic [      DivisorWidth:0] div_shifted_first;
+  logic [    DivisorWidth-1:0] div_rem_first;
+  logic [      DivisorWidth:0] div_shifted_second;
+  logic [    DivisorWidth-1:0] div_rem_second;
+  logic                        div_take_first;
+  logic                        div_take_second;
+  logic                        div_enable;
   logic                        div_last;
 
-  assign divisor     = hostif_nco_chip_rate[CodeNcoWidth-1-:DivisorWidth];
-  assign div_shifted = {div_rem_q, 1'b0};
-  assign div_take    = div_shifted >= {1'b0, divisor};
-  assign div_last    = div_count_q == DivStepWidth'(HalfChipLenWidth);
+  assign divisor = hostif_nco_chip_rate[CodeNcoWidth-1-:DivisorWidth];
+  assign div_enable = mode_nco_divide | length_pending_q;
+  assign div_last = div_count_q == DivStepWidth'(DivSteps - 1);
 
-  // One setup cycle and 16 quotient bits, repeated while the mode allows it.
+  // Two quotient bits per cycle
+  assign div_rem_in = div_count_q == '0 ? DivStart : div_rem_q;
+  assign div_shifted_first = {div_rem_in, 1'b0};
+  assign div_take_first = div_shifted_first >= {1'b0, divisor};
+  assign div_rem_first = DivisorWidth'(div_shifted_first - (div_take_first ? {1'b0, divisor} : '0));
+  assign div_shifted_second = {div_rem_first, 1'b0};
+  assign div_take_second = div_shifted_second >= {1'b0, divisor};
+  assign div_rem_second = DivisorWidth'(div_shifted_second - (div_take_second ? {1'b0, divisor} : '0));
+
+  // Run the divider once after reset in any state, because a reset need not
+  // pass through IDLE. Two bits per cycle give S before the second sample
+  // after reset needs it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      div_count_q     <= '0;
-      div_rem_q       <= '0;
-      div_quot_q      <= '0;
-      half_chip_len_q <= '0;
-    end else if (mode_nco_divide) begin
-      if (div_count_q == '0) begin
-        div_rem_q   <= DivisorWidth'(1) << (30 - HalfChipLenWidth);
-        div_quot_q  <= '0;
-        div_count_q <= div_count_q + 1'b1;
-      end else begin
-        div_rem_q   <= DivisorWidth'(div_take ? div_shifted - {1'b0, divisor} : div_shifted);
-        div_quot_q  <= {div_quot_q[HalfChipLenWidth-3:0], div_take};
-        div_count_q <= div_last ? '0 : div_count_q + 1'b1;
-        if (div_last) begin
-          if (divisor <= DivisorWidth'(1 << (30 - HalfChipLenWidth))) half_chip_len_q <= '1;
-          else half_chip_len_q <= {div_quot_q, div_take};
-        end
+      div_count_q      <= '0;
+      div_rem_q        <= '0;
+      div_quot_q       <= '0;
+      half_chip_len_q  <= '0;
+      length_pending_q <= 1'b1;
+    end else if (div_enable) begin
+      div_rem_q   <= div_rem_second;
+      div_quot_q  <= {div_quot_q[HalfChipLenWidth-5:0], div_take_first, div_take_second};
+      div_count_q <= div_last ? '0 : div_count_q + 1'b1;
+      if (div_last) begin
+        length_pending_q <= 1'b0;
+        if (divisor <= DivStart) half_chip_len_q <= '1;
+        else half_chip_len_q <= {div_quot_q, div_take_first, div_take_second};
       end
     end else begin
       div_count_q <= '0;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_load_q <= '0;
+    end else begin
+      length_load_q <= {length_load_q[0], length_pending_q & div_enable & div_last};
+    end
+  end
+
   // EDGE DISTANCES
   assign half_chip_len_wide = DistanceWidth'(half_chip_len_q);
-  assign distance_en = stage_q[8] | mode_nco_restart;
+  assign distance_en = stage_q[8] | mode_nco_restart | length_load_q[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_q <= '0;
-    end else if (stage_q[7] | mode_nco_restart) begin
+    end else if (stage_q[7] | mode_nco_restart | length_load_q[0]) begin
       product_q <= DistanceWidth'(acc_q[CodeNcoWidth-1-:PhaseFracBits]) * half_chip_len_wide;
     end
   end
 
+  // Reset to the distances of the restart position with every edge but the
+  // chip start out of reach, which holds at any documented chip rate.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nco_shape_distance_q <= '0;
+      nco_shape_distance_q.start_even <= '0;
+      nco_shape_distance_q.end_even   <= '1;
+      nco_shape_distance_q.start_odd  <= '1;
+      nco_shape_distance_q.end_odd    <= '1;
     end else if (distance_en) begin
       nco_shape_distance_q.start_even <= product_q;
       nco_shape_distance_q.end_even   <= (half_chip_len_wide << (PhaseFracBits + 1)) - product_q;
