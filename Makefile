@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab synth tb run clean
+.PHONY: all lint test elab formal synth tb run mutants clean
 
 all: lint test elab
 
@@ -34,6 +34,17 @@ synth:
 # TESTS
 test:
 	dv/run_tests.sh $(BUILD)
+
+# FORMAL (SymbiYosys, supervisor ordering and bounded dropout detection)
+formal:
+	rm -rf $(BUILD)/formal
+	mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/prove dv/formal/apd_supervisor.sby prove
+	sby -f -d $(BUILD)/formal/cover dv/formal/apd_supervisor.sby cover
+
+# MUTANTS (optionally MUTANT_UNITS="acq codegen")
+mutants:
+	MUTANT_BUILD=$(BUILD)/mutants JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 # ONE TESTBENCH
 ifdef TB
