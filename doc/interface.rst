@@ -261,6 +261,6 @@ Meeting requests
    * - ``CTRL`` write with ``ENABLE`` 0 and ``SOFT_RESET`` 1
      - Both act. The chain restarts in IDLE and stays there.
    * - Access in the first cycle after ``rst_n`` is released
-     - One wait state, then normal completion.
+     - Three wait states, then normal completion.
    * - Access while the soft reset runs
      - Normal completion.

@@ -74,22 +74,22 @@ package apd_pkg;
 
   // One baseband sample, valid one cycle in every SlotCycles
   typedef struct packed {
-    logic     valid;
+    logic             valid;
     bb_cplx_t sample;
   } bb_t;
 
   // Baseband sample joined with its replica chips (chip bit 1 means -1)
   typedef struct packed {
-    logic                            valid;
-    bb_cplx_t                        sample;
-    logic                            early;
-    logic                            prompt;
-    logic                            late;
-    logic signed [ShapedWidth-1:0]   shaped;    // band-limited prompt
-    logic                            step;      // half-chip register stepped
-    logic                            slewing;   // discard this sample
-    logic                            epoch;     // prompt at chip 0 of the period
-    logic [HalfChipWidth-1:0]        phase;     // prompt half-chip index
+    logic                          valid;
+    bb_cplx_t sample;
+    logic                          early;
+    logic                          prompt;
+    logic                          late;
+    logic signed [ShapedWidth-1:0] shaped;   // band-limited prompt
+    logic                          step;     // half-chip register stepped
+    logic                          slewing;  // discard this sample
+    logic                          epoch;    // prompt at chip 0 of the period
+    logic [HalfChipWidth-1:0]      phase;    // prompt half-chip index
   } replica_t;
 
   typedef struct packed {
@@ -124,65 +124,65 @@ package apd_pkg;
   // SUPERVISOR CONTROL AND UNIT EVENTS
   typedef struct packed {
     rx_state_e state;
-    logic      entry;          // first cycle of the state
-    logic      dttl_restart;   // SYMBOL_SYNC timeout restarts the DTTL
-    logic      fast_reacq;     // the current pass is a fast reacquisition
+    logic      entry;         // first cycle of the state
+    logic      dttl_restart;  // SYMBOL_SYNC timeout restarts the DTTL
+    logic      fast_reacq;    // the current pass is a fast reacquisition
   } sup_ctrl_t;
 
   typedef struct packed {
-    logic agc_settled;         // level
-    logic acq_detect;          // pulse, search crossed the threshold
-    logic acq_verified;        // pulse, verify passed and slew done
-    logic acq_verify_fail;     // pulse
-    logic acq_search_wrap;     // pulse, all bins searched with no detection
-    logic pn_lock;             // level, hold-in
-    logic code_settled;        // level
-    logic timing_settled;      // level, noncoherent half-symbol timing
+    logic agc_settled;           // level
+    logic acq_detect;            // pulse, search crossed the threshold
+    logic acq_verified;          // pulse, verify passed and slew done
+    logic acq_verify_fail;       // pulse
+    logic acq_search_wrap;       // pulse, all bins searched with no detection
+    logic pn_lock;               // level, hold-in
+    logic code_settled;          // level
+    logic timing_settled;        // level, noncoherent half-symbol timing
     logic timing_no_transition;  // level, no transitions seen within the programmed time
-    logic carrier_prelock;     // level
-    logic carrier_lock;        // level, verified
-    logic carrier_settled;     // level, tracking settled
-    logic symbol_lock;         // level
-    logic ambiguity_resolved;  // level
+    logic carrier_prelock;       // level
+    logic carrier_lock;          // level, verified
+    logic carrier_settled;       // level, tracking settled
+    logic symbol_lock;           // level
+    logic ambiguity_resolved;    // level
   } events_t;
 
   // CONFIGURATION (active set)
   typedef struct packed {
-    logic [NcoPhaseWidth-1:0] if_word;      // carrier NCO increment at zero Doppler
-    logic [AgcLevelWidth-1:0] agc_ref;      // target mean magnitude
-    logic [3:0]               agc_shift;    // AGC loop gain 2^-shift
+    logic [NcoPhaseWidth-1:0] if_word;     // carrier NCO increment at zero Doppler
+    logic [AgcLevelWidth-1:0] agc_ref;     // target mean magnitude
+    logic [3:0]               agc_shift;   // AGC loop gain 2^-shift
     logic [VgaWidth-1:0]      vga_init;
     logic                     vga_freeze;
-    logic [15:0]              settle_len;   // baseband samples inside the settle window
+    logic [15:0]              settle_len;  // baseband samples inside the settle window
   } frontend_cfg_t;
 
   typedef struct packed {
-    logic [CodeNcoWidth-1:0]    chip_rate;  // code NCO increment, 2*Rc/Fbb in 2^-48
+    logic [CodeNcoWidth-1:0]    chip_rate;   // code NCO increment, 2*Rc/Fbb in 2^-48
     logic [LfsrStagesMax-1:0]   lfsr1_taps;
     logic [LfsrStagesMax-1:0]   lfsr1_init;
-    logic [LfsrLenWidth-1:0]    lfsr1_len;  // stages minus one
+    logic [LfsrLenWidth-1:0]    lfsr1_len;   // stages minus one
     logic [LfsrStagesMax-1:0]   lfsr2_taps;
     logic [LfsrStagesMax-1:0]   lfsr2_init;
     logic [LfsrLenWidth-1:0]    lfsr2_len;
-    logic                       gold;       // XOR the second LFSR into the code
-    logic [CodePeriodWidth-1:0] period;     // chips per code period
+    logic                       gold;        // XOR the second LFSR into the code
+    logic [CodePeriodWidth-1:0] period;      // chips per code period
   } codegen_cfg_t;
 
   typedef struct packed {
-    logic [SegLenWidth-1:0]     seg_len;       // M
-    logic [DwellLenWidth-1:0]   dwell_len;     // segments per dwell
+    logic [SegLenWidth-1:0]     seg_len;        // M
+    logic [DwellLenWidth-1:0]   dwell_len;      // segments per dwell
     logic [4:0]                 energy_shift;
-    logic [3:0]                 input_shift;   // correlator input requantization
-    logic [23:0]                thresh_mult;   // unsigned Q8.16
-    logic [3:0]                 floor_shift;   // noise-floor recursion gain 2^-shift
+    logic [3:0]                 input_shift;    // correlator input requantization
+    logic [23:0]                thresh_mult;    // unsigned Q8.16
+    logic [3:0]                 floor_shift;    // noise-floor recursion gain 2^-shift
     logic [3:0]                 verify_a;
     logic [3:0]                 verify_b;
     logic [7:0]                 holdin_misses;
-    logic [CodeOffsetWidth-1:0] bin_step;      // signed
+    logic [CodeOffsetWidth-1:0] bin_step;       // signed
     logic [RateBinWidth-1:0]    bin_count;
-    logic [7:0]                 code_blocks;   // 4096-half-chip blocks per code
-    logic [3:0]                 holdin_shift;  // prompt requantization for hold-in
-    logic [15:0]                holdin_mult;   // unsigned Q8.8
+    logic [7:0]                 code_blocks;    // 4096-half-chip blocks per code
+    logic [3:0]                 holdin_shift;   // prompt requantization for hold-in
+    logic [15:0]                holdin_mult;    // unsigned Q8.8
   } acq_cfg_t;
 
   typedef struct packed {
@@ -190,10 +190,10 @@ package apd_pkg;
     logic [GainShiftWidth-1:0] pull_ki_shift;
     logic [GainShiftWidth-1:0] track_kp_shift;
     logic [GainShiftWidth-1:0] track_ki_shift;
-    logic [7:0]                settle_len;     // loop updates
+    logic [7:0]                settle_len;      // loop updates
     logic [15:0]               settle_thresh;
-    logic [AidRatioWidth-1:0]  aid_ratio;      // code offset per Doppler word step
-    logic [3:0]                corr_shift;     // coherent sum shift before squaring
+    logic [AidRatioWidth-1:0]  aid_ratio;       // code offset per Doppler word step
+    logic [3:0]                corr_shift;      // coherent sum shift before squaring
   } dll_cfg_t;
 
   typedef struct packed {
@@ -251,13 +251,11 @@ package apd_pkg;
     logic [TimeoutWidth-1:0] timeout_cverify;
     logic [TimeoutWidth-1:0] timeout_ctrack;
     logic [TimeoutWidth-1:0] timeout_symsync;
-    logic [15:0]             eval_len;        // half-symbols per evaluation interval
-    logic [7:0]              dropout_count;   // missing intervals before a dropout
+    logic [15:0]             eval_len;         // half-symbols per evaluation interval
+    logic [7:0]              dropout_count;    // missing intervals before a dropout
   } supervisor_cfg_t;
 
-  typedef struct packed {
-    logic enable;
-  } host_ctrl_t;
+  typedef struct packed {logic enable;} host_ctrl_t;
 
   // STATUS
   typedef struct packed {
@@ -278,8 +276,8 @@ package apd_pkg;
   } acq_status_t;
 
   typedef struct packed {
-    logic [CodePeriodWidth-1:0] code_chip;     // prompt chip index at the last epoch read
-    logic [CodeOffsetWidth-1:0] rate_offset;   // total rate offset in use
+    logic [CodePeriodWidth-1:0] code_chip;    // prompt chip index at the last epoch read
+    logic [CodeOffsetWidth-1:0] rate_offset;  // total rate offset in use
   } codegen_status_t;
 
   typedef struct packed {
@@ -305,9 +303,9 @@ package apd_pkg;
 
   typedef struct packed {
     rx_state_e state;
-    logic      dropout;          // pulse
-    logic      timeout;          // pulse
-    logic      notrans_flag;     // sticky, SYMBOL_SYNC timed out
+    logic      dropout;       // pulse
+    logic      timeout;       // pulse
+    logic      notrans_flag;  // sticky, SYMBOL_SYNC timed out
   } supervisor_status_t;
 
 endpackage

@@ -1,10 +1,10 @@
 // Reset synchronizer, asserts asynchronously and releases on the clock.
 module apd_reset_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
   logic [Stages-1:0] sync_chain_q;

@@ -1,11 +1,11 @@
 // Two-flop synchronizer for a level from outside the clock domain.
 module apd_sync_2ff #(
-  parameter int unsigned Width = 1
+    parameter int unsigned Width = 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [Width-1:0] async_sync_level,
-  output logic [Width-1:0] sync_level_q
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [Width-1:0] async_sync_level,
+    output logic [Width-1:0] sync_level_q
 );
 
   logic [Width-1:0] meta_q;
