@@ -178,7 +178,7 @@ states.
      - PN_SEARCH
      - dropout
    * -
-     - ``carrier_prelock``
+     - ``carrier_prelock``, except in the entry cycle
      - CARRIER_VERIFY
      -
    * -
@@ -283,6 +283,11 @@ undisturbed. The flag is cleared on the entry into IDLE or DATA_VALID.
 
 Dropouts
 --------
+
+Preliminary lock is ignored in the entry cycle of CARRIER_SWEEP. A timeout out of
+CARRIER_VERIFY can enter CARRIER_SWEEP while the flag is still set, and carrier recovery clears
+it one edge after it sees the new state, so without this the state would bounce back to
+CARRIER_VERIFY for a cycle.
 
 A lock indication is checked at each half-symbol strobe in the states that watch it (see the
 state table). PN lock is watched from the cycle after the entry into CODE_PULLIN, because

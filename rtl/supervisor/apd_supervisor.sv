@@ -194,7 +194,8 @@ module apd_supervisor
           if (pn_lost) begin
             state_d      = RxPnSearch;
             went_dropout = 1'b1;
-          end else if (events.carrier_prelock) begin
+          end else if (events.carrier_prelock & ~entry_q) begin
+            // Carrier recovery clears a stale preliminary lock one edge after the entry
             state_d = RxCarrierVerify;
           end else if (timed_out) begin
             state_d      = timeout_target;
