@@ -31,7 +31,10 @@ class AxisSink {
     const bool valid = dut_.axis_tvalid != 0;
     const uint8_t data = static_cast<uint8_t>(dut_.axis_tdata);
     if (pending_) {
-      if (!valid) ++valid_dropped_;
+      if (!valid) {
+        if (valid_dropped_ == 0) first_drop_cycle_ = cycle;
+        ++valid_dropped_;
+      }
       else if (data != pending_data_) ++data_changed_;
     }
     if (valid && ready_) {
@@ -56,6 +59,7 @@ class AxisSink {
   }
 
   uint64_t valid_dropped() const { return valid_dropped_; }
+  uint64_t first_drop_cycle() const { return first_drop_cycle_; }
   uint64_t data_changed() const { return data_changed_; }
 
  private:
@@ -67,6 +71,7 @@ class AxisSink {
   bool pending_ = false;
   uint8_t pending_data_ = 0;
   uint64_t valid_dropped_ = 0;
+  uint64_t first_drop_cycle_ = 0;
   uint64_t data_changed_ = 0;
   std::vector<uint8_t> beats_;
   std::vector<uint64_t> beat_cycles_;

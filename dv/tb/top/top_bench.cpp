@@ -58,7 +58,14 @@ void TopBench::tick() {
   dut_->clk = 0;
   dut_->eval();
   apb_.sample();
-  axis_.sample(cycle_);
+
+  // The stream is only watched out of reset, because the outputs start from random values
+  // until the first edge with rst_n low.
+  if (reset_asserted_) {
+    axis_.forget();
+  } else {
+    axis_.sample(cycle_);
+  }
   if (monitor_) monitor_(*this, monitor_context_);
   context_->timeInc(1);
   dut_->clk = 1;

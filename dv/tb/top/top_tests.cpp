@@ -196,8 +196,10 @@ void test_chain(VerilatedContext* context, const TestSetup& setup, bool overflow
   }
 
   check_symbol_count(bench);
-  CHECK(bench.axis().valid_dropped() == 0, "TVALID dropped %llu times before a beat was taken",
-        static_cast<unsigned long long>(bench.axis().valid_dropped()));
+  CHECK(bench.axis().valid_dropped() == 0,
+        "TVALID dropped %llu times before a beat was taken, first in cycle %llu",
+        static_cast<unsigned long long>(bench.axis().valid_dropped()),
+        static_cast<unsigned long long>(bench.axis().first_drop_cycle()));
   CHECK(bench.axis().data_changed() == 0, "TDATA changed %llu times while a beat was waiting",
         static_cast<unsigned long long>(bench.axis().data_changed()));
   Report::get().note("ADC clipped %llu of %llu samples",
