@@ -90,7 +90,7 @@ with ideal clocks and no wire delay.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Tests | 117 in 14 testbenches pass, 1 listed known issue runs | `make test` |
+| Tests | 117 in 11 testbenches pass, and 1 listed known issue runs | `make test` |
 | Chain at 60 dB-Hz, 2.5 kHz Doppler, 216 ksym/s, 3.08 Mchip/s | DATA_VALID after 14.6 to 17.6 ms; 2,041 symbols with 2 errors, against 3.35 expected for ideal coherent BPSK at the same Es/N0 | `make test` (`top.top_chain_60dbhz`) |
 | Chain at 70 dB-Hz | DATA_VALID after 15.2 ms; 2,042 symbols with no error | `make test` (`top.top_chain_70dbhz_no_errors`) |
 | Carrier Doppler word at 60 dB-Hz | within 7 Hz of the stimulus, averaged over 64 snapshots | `make test` (`top.top_chain_60dbhz`) |
