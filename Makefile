@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab formal synth tb run mutants clean
+.PHONY: all lint test elab formal synth tb run mutants release clean
 
 all: lint test elab
 
@@ -35,12 +35,20 @@ synth:
 test:
 	dv/run_tests.sh $(BUILD)
 
-# FORMAL (SymbiYosys, supervisor ordering and bounded dropout detection)
+# RELEASE RUNS (dv/tb/*/release.txt, too long for the per-landing CI)
+release:
+	TEST_LIST=release.txt TEST_TIME_LIMIT=14400 dv/run_tests.sh $(BUILD)/release
+
+# FORMAL (SymbiYosys, every task of every dv/formal/*.sby except bmc, which prove covers)
 formal:
 	rm -rf $(BUILD)/formal
 	mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/prove dv/formal/apd_supervisor.sby prove
-	sby -f -d $(BUILD)/formal/cover dv/formal/apd_supervisor.sby cover
+	for job in dv/formal/*.sby; do \
+	  name=$$(basename $$job .sby); \
+	  for task in $$(sby --dumptasks $$job | grep -vx bmc); do \
+	    sby -f -d $(BUILD)/formal/$${name}_$$task $$job $$task || exit 1; \
+	  done; \
+	done
 
 # MUTANTS (optionally MUTANT_UNITS="acq codegen")
 mutants:

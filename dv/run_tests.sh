@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds the testbenches and runs the tests listed in dv/tb/*/tests.txt in parallel.
+# Builds the testbenches and runs the tests listed in dv/tb/*/tests.txt (or $TEST_LIST) in parallel.
 # Usage: dv/run_tests.sh BUILD [TB [TEST]]
 set -u
 build=${1:-build}
@@ -7,10 +7,11 @@ only_tb=${2:-}
 only_test=${3:-}
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIME_LIMIT:-3000}
+list_name=${TEST_LIST:-tests.txt}
 mkdir -p "$build/logs"
 
 tbs=()
-for list in dv/tb/*/tests.txt; do
+for list in dv/tb/*/"$list_name"; do
   tb=$(basename "$(dirname "$list")")
   [[ -n $only_tb && $tb != "$only_tb" ]] && continue
   tbs+=("$tb")
@@ -37,14 +38,23 @@ for tb in "${tbs[@]}"; do
   while read -r first rest; do
     [[ -z $first || $first == \#* ]] && continue
     kind=pass
+    order=2
+    if [[ $first == slow ]]; then
+      order=1
+      read -r first rest <<< "$rest"
+    fi
     if [[ $first == xfail ]]; then
       kind=xfail
       read -r first rest <<< "$rest"
     fi
     [[ -n $only_test && $first != "$only_test" ]] && continue
-    printf '%s %s %s %s\n' "$kind" "$tb" "$first" "$rest" >> "$jobfile"
-  done < "dv/tb/$tb/tests.txt"
+    printf '%s %s %s %s %s\n' "$order" "$kind" "$tb" "$first" "$rest" >> "$jobfile"
+  done < "dv/tb/$tb/$list_name"
 done
+
+# Long statistics runs start first, so that they overlap the short tests.
+sort -s -k1,1n "$jobfile" | cut -d' ' -f2- > "$jobfile.sorted"
+mv "$jobfile.sorted" "$jobfile"
 
 run_one() {
   local build=$1 limit=$2 kind=$3 tb=$4 name=$5
