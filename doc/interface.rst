@@ -182,16 +182,19 @@ snapshot is taken at the synchronized rising edge of ``tick`` and at a write of 
 ``CTRL.SNAPSHOT``, and it reads zero until the first one. ``RX_EVENTS``, ``RX_STATE``,
 ``FIFO_STATUS`` and the counters read live values.
 
-The shadow set lies at 0x100 to 0x28C and is read-write. The active set, which the units use,
-reads back at the same address plus 0x400 (0x500 to 0x68C) and is read-only. Both sets reset to
-the values in the table, which are the design-point settings of the unit documents for
-216 ksym/s, 3.08 Mchip/s with a 1023-chip Gold code and an IF of 80 MHz. Where a unit lists
-settings for several signal levels (carrier recovery, symbol synchronizer), the reset takes
-the 60 dB-Hz column. With these values the receiver acquires after a single write of
-``CTRL.ENABLE`` when the signal is strong and within 4 kHz of the nominal carrier. Weaker
-signals and the full Doppler range need the other columns, written before the enable. Fields
-that are split over two registers (``chip_rate``, ``bin_step``) are applied together, because an
-apply copies the whole set.
+The shadow set lies at 0x100 to 0x290 and is read-write. The active set, which the units use,
+reads back at the same address plus 0x400 (0x500 to 0x690) and is read-only. Fields that are
+split over two registers (``chip_rate``, ``bin_step``) are applied together, because an apply
+copies the whole set.
+
+Both sets reset to the values in the table. These are the settings of the unit documents at
+the acquisition design point (48.3 dB-Hz, ±60 kHz of Doppler at the carrier NCO and 500 Hz/s)
+for 216 ksym/s, 3.08 Mchip/s with a 1023-chip Gold code and an IF of 80 MHz. Where a unit
+lists settings for several signal levels, the reset takes the design-point column. A single
+write of ``CTRL.ENABLE`` therefore starts an acquisition over the whole Doppler range that is
+sized for 48.3 dB-Hz. Stronger signals acquire faster with the other columns, written before
+the enable. Fast reacquisition is off at reset. No test yet runs the whole chain from these
+reset values at 48.3 dB-Hz across the Doppler range.
 
 Apply
 -----
@@ -207,6 +210,31 @@ fields, and sets ``IRQ_STATUS.APPLY_ERROR``. The shadow set keeps the written va
 software can clear ``CTRL.ENABLE``, wait for ``RX_STATE.STATE`` to read IDLE, and apply again.
 The receive state in the access cycle of the ``APPLY`` write decides. During a soft reset the
 supervisor is held in IDLE, and structural changes are accepted then.
+
+An apply is also refused whole, in every state, when a shadow value lies outside the table
+Apply limits above, because such a value puts a unit outside its documented operation. The
+outcome is the same as for a structural change outside IDLE. The reset values lie inside every
+limit.
+
+The fields below accept every value. The unit takes a value outside the usual range as shown,
+so no limit is needed at apply.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Field
+     - Value
+     - Taken as
+   * - ``settle_len`` (FE_SETTLE)
+     - 0 to 256
+     - One front-end AGC window in tolerance, because settled needs such a window
+   * - ``lfsr1_len``, ``lfsr2_len`` (CG_CODE)
+     - 20 to 31
+     - 19, a 20-stage register
+   * - ``period`` (CG_PERIOD)
+     - 0 to 2
+     - 3 chips
 
 Interrupt
 ---------
@@ -231,6 +259,64 @@ doc/symsync.rst, section Amplitude and soft symbols, sign-extended to 8 bits. On
 When a symbol arrives and the FIFO holds 16 symbols with none leaving in that cycle, the new
 symbol is dropped, ``OVERFLOW_COUNT`` counts it, and ``IRQ_STATUS.OVERFLOW`` is set. The symbols
 already in the FIFO are kept.
+
+Telemetry
+---------
+
+The telemetry block runs behind the supervisor and keeps four estimates up to date. The
+snapshot copies them with the unit status, so they are latched on the synchronized rising edge
+of ``tick`` (or by ``CTRL.SNAPSHOT``) and read from ``TLM_RATIO``, ``TLM_DOPPLER`` and
+``TLM_CODE_PHASE``. One estimate takes 66 cycles and the next one starts at once, so the latched
+ratios and Doppler come from inputs sampled at most 132 cycles before the edge. The code phase is
+sampled with every replica sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Field
+     - Format
+     - Value
+   * - ``CN0``
+     - signed Q8.8, dB-Hz
+     - Es/N0 in dB plus 10 log10(Rs), with Rs = ``hsym_rate`` x 20.833 MHz / 2\ :sup:`33`
+   * - ``ESN0``
+     - signed Q8.8, dB
+     - 10 log10(2m / (1 - m)), where m is ``lock_metric`` of carrier recovery (C/P of the last
+       long dump)
+   * - ``DOPPLER``
+     - signed Q28.4, Hz
+     - Carrier Doppler word x 333.33 MHz / 2\ :sup:`32`, rounded and saturated
+   * - ``PHASE``
+     - unsigned, half-chips
+     - Prompt half-chip index of the latest replica sample outside a slew (0 to 2 x ``period`` - 1)
+   * - ``VALID``
+     - 1 bit
+     - Carrier lock was asserted and m was above zero when the estimate started
+
+When m is zero or negative, or ``hsym_rate`` is zero, ``CN0`` and ``ESN0`` read 0x8000 and
+``VALID`` is clear. The Doppler and code phase are still given. The block is part of the
+receive chain, so a hardware or soft reset sets ``CN0`` and ``ESN0`` to 0x8000 and the Doppler,
+code phase and ``VALID`` to zero until the first estimate, 66 cycles after the chain leaves
+reset.
+
+The ratios are formed in the log domain, so no divider is used. With C = Σ(I² - Q²) and
+P = Σ(I² + Q²) over a dump, C estimates the coherent energy and P - C twice the noise energy, so
+2C/(P - C) is the symbol energy over N0. The block therefore takes log2(m) - log2(1 - m) + 1
+and adds log2(Rs) for C/N0. Each base-2 logarithm comes from a leading-one search and twelve
+squarings of the normalized mantissa, and one constant multiply converts to dB.
+
+Accuracy:
+
+- Arithmetic. For a given m, ``ESN0`` and ``CN0`` are within 0.02 dB of the exact value, and
+  ``DOPPLER`` is within 0.07 Hz of the Doppler word times 0.0776102 Hz.
+- Estimation. m comes from a dump of ``verify_len`` half-symbols, so its spread with noise
+  dominating is about 1/sqrt(``verify_len``). The Es/N0 spread is then about
+  4.34 / (m (1 - m) sqrt(``verify_len``)) dB, which is 1.2 dB at 48.3 dB-Hz, 216 ksym/s and
+  1024 half-symbols. Carrier phase jitter lowers m by the factor E[cos 2φ], and losses ahead of
+  the arms (band-limiting, quantization) count as noise, so the estimate reads low. We have
+  computed these figures but not measured them.
+- ``CN0`` assumes that ``hsym_rate`` is the true half-symbol rate.
 
 Meeting requests
 ----------------

@@ -7,7 +7,9 @@ The supervisor (``apd_supervisor``) owns the receive state. The units report the
 watches the three lock indications for dropouts and times out the waiting states, so the
 receiver recovers without help from software.
 
-The block is small and runs every cycle. All its outputs come from flops. A change of an input
+The block is small and runs every cycle. Its outputs come from flops, apart from
+``supervisor_chain_reacq.coast``, which is decoded from two of them, and
+``supervisor_chain_reacq.window``, which passes the configuration through. A change of an input
 in cycle n is seen at the outputs in cycle n + 1.
 
 Ports
@@ -33,6 +35,10 @@ Ports
      - in
      - ``supervisor_cfg_t``
      - Timeouts and dropout settings
+   * - ``hostif_supervisor_reacq_cfg``
+     - in
+     - ``reacq_cfg_t``
+     - Fast reacquisition enable, window and timeout
    * - ``chain_supervisor_events``
      - in
      - ``events_t``
@@ -41,10 +47,18 @@ Ports
      - in
      - ``hsym_t``
      - Half-symbol strobe, counts the evaluation intervals
+   * - ``carrier_supervisor_doppler``
+     - in
+     - signed [31:0]
+     - Carrier Doppler word, stored for fast reacquisition
    * - ``supervisor_chain_ctrl``
      - out
      - ``sup_ctrl_t``
      - State, ``entry``, ``dttl_restart``, ``fast_reacq``
+   * - ``supervisor_chain_reacq``
+     - out
+     - ``reacq_t``
+     - ``coast``, verify ``window`` and stored ``doppler`` for a fast pass
    * - ``supervisor_hostif_status``
      - out
      - ``supervisor_status_t``
@@ -80,7 +94,7 @@ States
    * - 3
      - PN_VERIFY
      - none
-     - none
+     - ``timeout_reacq`` in a fast pass, otherwise none
      - ``acq_verified`` or ``acq_verify_fail``
    * - 4
      - CODE_PULLIN
@@ -90,7 +104,7 @@ States
    * - 5
      - CARRIER_SWEEP
      - PN
-     - ``timeout_sweep``
+     - ``timeout_sweep`` (``timeout_reacq`` in a fast pass)
      - ``carrier_prelock``
    * - 6
      - CARRIER_VERIFY
@@ -115,8 +129,8 @@ States
 
 ``entry`` is high in the first cycle of each state, including a state entered again by its
 timeout, and in the first cycle after reset. The one exception is the SYMBOL_SYNC timeout
-described below. ``fast_reacq`` is always 0. Fast reacquisition from the stored code phase and
-Doppler is a later feature, and until it is built each pass runs the full sequence.
+described below. ``fast_reacq`` marks a fast reacquisition pass (see Fast reacquisition). It
+changes only together with ``entry``.
 
 Transitions
 -----------
@@ -161,6 +175,10 @@ states.
      - ``acq_verify_fail``
      - PN_SEARCH
      -
+   * -
+     - timeout (fast pass only)
+     - PN_SEARCH
+     - timeout
    * - CODE_PULLIN
      - PN dropout
      - PN_SEARCH
@@ -203,7 +221,7 @@ states.
      - timeout
    * - CARRIER_TRACK
      - PN dropout
-     - PN_SEARCH
+     - PN_VERIFY if fast reacquisition is allowed, else PN_SEARCH
      - dropout
    * -
      - carrier dropout
@@ -219,7 +237,7 @@ states.
      - timeout
    * - SYMBOL_SYNC
      - PN dropout
-     - PN_SEARCH
+     - PN_VERIFY if fast reacquisition is allowed, else PN_SEARCH
      - dropout
    * -
      - carrier dropout
@@ -235,7 +253,7 @@ states.
      - timeout
    * - DATA_VALID
      - PN dropout
-     - PN_SEARCH
+     - PN_VERIFY if fast reacquisition is allowed, else PN_SEARCH
      - dropout
    * -
      - carrier dropout
@@ -247,7 +265,7 @@ states.
      - dropout
 
 A forward move is always a single step, and each backward move lands on IDLE, PN_SEARCH,
-CARRIER_SWEEP or SYMBOL_SYNC. The ``dropout`` and ``timeout`` status bits are one-cycle pulses
+CARRIER_SWEEP or SYMBOL_SYNC, or on PN_VERIFY at the start of a fast pass. The ``dropout`` and ``timeout`` status bits are one-cycle pulses
 in the first cycle of the new state. A dropout or timeout that loses against a clear ``enable``
 is not reported.
 
@@ -271,7 +289,8 @@ at once, and a limit that is already passed fires at the next prescaler wrap.
 A timeout returns to the first state whose own lock is missing and never goes back past a lock
 that still holds. The target is found in this order:
 
-1. PN_SEARCH, if the state is CODE_PULLIN or later and ``pn_lock`` is clear.
+1. PN_SEARCH, if the state is PN_VERIFY, or if it is CODE_PULLIN or later and ``pn_lock`` is
+   clear.
 2. CARRIER_SWEEP, if the state is CARRIER_TRACK or later and ``carrier_lock`` is clear.
 3. CARRIER_SWEEP, if the state is CARRIER_VERIFY.
 4. Otherwise the same state, entered again with ``entry`` high.
@@ -280,6 +299,10 @@ A SYMBOL_SYNC timeout always pulses ``dttl_restart`` for one cycle and sets the 
 no-transition flag (``supervisor_hostif_status.notrans_flag``). When the target is SYMBOL_SYNC
 itself, the state is kept with ``entry`` low. The DTTL restarts and the other units carry on
 undisturbed. The flag is cleared on the entry into IDLE or DATA_VALID.
+
+In a fast pass, PN_VERIFY and CARRIER_SWEEP time out after ``timeout_reacq`` instead of their
+own field (PN_VERIFY has none otherwise). Every timeout ends a fast pass, so a CARRIER_SWEEP
+timeout in a fast pass enters CARRIER_SWEEP again with ``fast_reacq`` clear and the sweep runs.
 
 Dropouts
 --------
@@ -303,6 +326,49 @@ A lock that is clear from one strobe on is therefore lost after at least ``dropo
 either field behaves as 1. A shorter ``eval_len`` applied in mid-interval ends that interval at
 the next strobe.
 
+Fast reacquisition
+------------------
+
+A dropout out of tracking usually comes from a short fade or an antenna switch, after which the
+code phase and Doppler are close to where they were. With ``reacq_enable`` set, the supervisor
+then skips the search and the sweep.
+
+- The supervisor stores the Doppler word at each half-symbol strobe in CARRIER_TRACK or later,
+  outside a fast pass, while ``pn_lock`` and ``carrier_lock`` are both asserted. The store is
+  valid from the first such strobe and is forgotten while the state is IDLE or PN_SEARCH.
+- Fast reacquisition is allowed when ``reacq_enable`` is set and the store is valid. A PN dropout
+  out of CARRIER_TRACK, SYMBOL_SYNC or DATA_VALID then enters PN_VERIFY, and a carrier dropout
+  enters CARRIER_SWEEP, both with ``fast_reacq`` set.
+- ``fast_reacq`` stays set across the forward steps PN_VERIFY to CODE_PULLIN, CODE_PULLIN to
+  CARRIER_SWEEP and CARRIER_SWEEP to CARRIER_VERIFY. Every other state change or re-entry clears
+  it. Entering CARRIER_TRACK completes the pass, and a verify failure, a timeout or a second
+  dropout falls back to the full sequence from the state that the table gives.
+
+The units see the pass on ``supervisor_chain_reacq``, which is valid while ``fast_reacq`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Use
+   * - ``coast``
+     - High in PN_VERIFY of a fast pass. The code generator keeps its last total rate (bin, loop
+       and aiding terms frozen), so the replica stays near the signal.
+   * - ``window``
+     - ``reacq_window``. The acquisition engine verifies only the hypotheses within this many
+       half-chips of the coasting replica, with the usual A-of-B rule, and reports
+       ``acq_verified`` after the slew or ``acq_verify_fail``.
+   * - ``doppler``
+     - The stored Doppler word. Carrier recovery holds it as its output from PN_VERIFY on and, in
+       CARRIER_SWEEP of a fast pass, loads it into the loop frequency and leaves the sweep
+       stopped, so the pull-in loop starts at the stored Doppler.
+
+The supervisor, the acquisition engine and the code generator act on the fast pass. Carrier
+recovery does not yet hold or reload the stored Doppler, and the code loop starts pull-in from
+the acquisition bin as in a full pass. Until both are built, ``reacq_enable`` must stay clear,
+which is its reset value.
+
 Configuration
 -------------
 
@@ -320,12 +386,12 @@ Configuration
      - 12.6 ms, far above the 98 µs settle window of the front end
    * - ``timeout_pullin``
      - 16
-     - 1024
-     - 201 ms, several time constants of the 18 Hz pull-in code loop
+     - 2543
+     - 0.5 s, over four times the 113 ms that half-symbol timing takes to settle at 48.7 dB-Hz
    * - ``timeout_sweep``
      - 16
-     - 16384
-     - 3.2 s, longer than a full triangle of 2 s at 120 kHz/s over 120 kHz
+     - 15259
+     - 3.0 s, longer than a full triangle of 2 s at 120 kHz/s over 120 kHz
    * - ``timeout_cverify``
      - 16
      - 256
@@ -346,26 +412,79 @@ Configuration
      - 8
      - 4
      - A lock missing for 4 to 5 ms is a dropout
+   * - ``reacq_enable``
+     - 1
+     - 0
+     - Off until the units take the fast pass
+   * - ``reacq_window``
+     - 8
+     - 4
+     - Half-chips either side of the coasting replica
+   * - ``timeout_reacq``
+     - 16
+     - 1024
+     - 201 ms, above three verify dwells of 34.6 ms and the pull-in from the stored Doppler
+
+Telemetry
+---------
+
+The telemetry block (``apd_supervisor_telemetry``) sits beside the supervisor and shares its
+reset. It estimates C/N0 and Es/N0 from the carrier lock metric, converts the Doppler word to
+hertz and follows the prompt code phase. A sequential base-2 logarithm
+(``apd_supervisor_log2``) takes one leading-one search and twelve squarings per value, so the
+block needs no divider and one 16 x 16 multiplier. The formats and accuracy are given in
+doc/interface.rst, section Telemetry.
 
 Verification notes
 ------------------
 
 The bound checker ``dv/checkers/apd_supervisor_checker.sv`` holds the concurrent properties:
-IDLE is left only with ``enable``, a clear ``enable`` reaches IDLE in one cycle, forward moves
-are single steps, backward moves land only on the four targets above, DATA_VALID is entered only
-with symbol lock and a resolved ambiguity and left only on a dropout or a disable, the sweep is
-entered only from CODE_PULLIN or later, and ``entry`` marks each state change. For each lock it
-counts the strobes at which the lock has been missing in a watching state and asserts that the
-count never reaches (``dropout_count`` + 1) x ``eval_len`` - 1 while the state still watches
-that lock.
+
+- IDLE is left only with ``enable``, and a clear ``enable`` reaches IDLE in one cycle.
+- Forward moves are single steps. Backward moves land only on the targets above.
+- DATA_VALID is entered only with symbol lock and a resolved ambiguity, and left only on a
+  dropout or a disable.
+- The sweep state is entered only from CODE_PULLIN or later, and ``entry`` marks each state
+  change.
+- Only waiting states time out. A timeout with PN lock held in CODE_PULLIN or later stays in
+  CODE_PULLIN or later, and one with both locks held in CARRIER_TRACK or later keeps the state.
+- ``fast_reacq`` is set only in PN_VERIFY to CARRIER_VERIFY, starts only with a dropout out of
+  CARRIER_TRACK or later while ``reacq_enable`` is set, and changes only with ``entry``.
+  ``coast`` is high exactly in PN_VERIFY of a fast pass.
+- For each lock the checker counts the strobes at which the lock has been missing in a watching
+  state, and the count never reaches (``dropout_count`` + 1) x ``eval_len`` - 1 while the state
+  still watches that lock.
 
 The formal harness ``dv/formal/apd_supervisor_formal.sv`` states the same properties as single
 clocked expressions for SymbiYosys (``dv/formal/apd_supervisor.sby``). It shortens the timeout
-unit to 4 cycles through the ``PrescaleLog2`` parameter and limits ``eval_len`` and
-``dropout_count`` to 1 to 3 and the timeouts to 0 to 2, held constant after reset. The ``prove``
-task (abc pdr) proves all properties unbounded. The ``bmc`` task checks them to depth 24, and
-the ``cover`` task reaches DATA_VALID, a dropout out of DATA_VALID, a SYMBOL_SYNC timeout and a
-sweep opened without data transitions.
+unit to 4 cycles through the ``PrescaleLog2`` parameter, limits ``eval_len`` and
+``dropout_count`` to 1 to 3 and the timeouts to 0 to 2, and holds them constant after reset.
+``reacq_enable`` and the Doppler input are free in every cycle. The ``prove`` task (abc pdr)
+proves all properties unbounded (``make formal``). The ``bmc`` task checks them to depth 24, and
+the ``cover`` task reaches DATA_VALID, a dropout out of DATA_VALID, a SYMBOL_SYNC timeout, a
+sweep opened without data transitions, a completed fast pass and a fast pass that falls back to
+PN_SEARCH.
 
-The tasks run from the repository root, for example with ``sby -f dv/formal/apd_supervisor.sby
-prove``. There is no make target for them yet.
+The ``supervisor`` testbench runs the supervisor and the telemetry block with the real timeout
+unit of 2\ :sup:`16` cycles. A cycle model written from this document
+(``dv/tb/supervisor/supervisor_model.cpp``) predicts every output in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``timeout_reentry``
+     - Three AGC_SETTLE timeouts into the same state, each after exactly ``timeout_agc`` x
+       2\ :sup:`16` cycles with ``entry`` high, then SYMBOL_SYNC timeouts that keep the state
+       with ``dttl_restart`` and no ``entry``, and one that drops to CARRIER_SWEEP with ``entry``
+   * - ``fast_reacq``
+     - A completed fast pass, a verify failure, a fast verify timeout, a carrier-dropout pass
+       whose timeout re-enters a full sweep, and the disabled case
+   * - ``random_*``
+     - Six million cycles of random lock regimes, pulses, strobes and disables per seed against
+       the model, with random timeouts, dropout settings and fast reacquisition settings
+   * - ``telemetry``
+     - 400 sets of metric, rate, lock and Doppler against a double-precision model, the update
+       latency and the code phase

@@ -96,6 +96,9 @@ module apd_top
   carrier_status_t                          carrier_hostif_status;
   symsync_status_t                          symsync_hostif_status;
   supervisor_status_t                       supervisor_hostif_status;
+  reacq_cfg_t                               hostif_supervisor_reacq_cfg;
+  reacq_t                                   supervisor_chain_reacq;
+  telemetry_t                               supervisor_hostif_telemetry;
 
   // EVENT BUNDLE
   always_comb begin
@@ -132,18 +135,19 @@ module apd_top
 
   // CODE GENERATOR
   apd_codegen u_codegen (
-      .clk                    (clk),
-      .rst_n                  (chain_rst_n),
-      .frontend_codegen_bb    (frontend_chain_bb),
-      .hostif_codegen_cfg     (hostif_codegen_cfg),
-      .supervisor_codegen_ctrl(supervisor_chain_ctrl),
-      .acq_codegen_bin        (acq_codegen_bin),
-      .dll_codegen_loop       (dll_codegen_loop),
-      .dll_codegen_aid        (dll_codegen_aid),
-      .acq_codegen_slew       (acq_codegen_slew),
-      .codegen_acq_slew_busy  (codegen_acq_slew_busy),
-      .codegen_chain_replica  (codegen_chain_replica),
-      .codegen_hostif_status  (codegen_hostif_status)
+      .clk                     (clk),
+      .rst_n                   (chain_rst_n),
+      .frontend_codegen_bb     (frontend_chain_bb),
+      .hostif_codegen_cfg      (hostif_codegen_cfg),
+      .supervisor_codegen_ctrl (supervisor_chain_ctrl),
+      .supervisor_codegen_reacq(supervisor_chain_reacq),
+      .acq_codegen_bin         (acq_codegen_bin),
+      .dll_codegen_loop        (dll_codegen_loop),
+      .dll_codegen_aid         (dll_codegen_aid),
+      .acq_codegen_slew        (acq_codegen_slew),
+      .codegen_acq_slew_busy   (codegen_acq_slew_busy),
+      .codegen_chain_replica   (codegen_chain_replica),
+      .codegen_hostif_status   (codegen_hostif_status)
   );
 
   // ACQUISITION
@@ -154,6 +158,7 @@ module apd_top
       .carrier_acq_prompt        (carrier_chain_prompt),
       .hostif_acq_cfg            (hostif_acq_cfg),
       .supervisor_acq_ctrl       (supervisor_chain_ctrl),
+      .supervisor_acq_reacq      (supervisor_chain_reacq),
       .codegen_acq_slew_busy     (codegen_acq_slew_busy),
       .acq_codegen_slew          (acq_codegen_slew),
       .acq_codegen_bin           (acq_codegen_bin),
@@ -214,54 +219,71 @@ module apd_top
 
   // SUPERVISOR
   apd_supervisor u_supervisor (
-      .clk                     (clk),
-      .rst_n                   (chain_rst_n),
-      .hostif_supervisor_ctrl  (hostif_supervisor_ctrl),
-      .hostif_supervisor_cfg   (hostif_supervisor_cfg),
-      .chain_supervisor_events (chain_supervisor_events),
-      .symsync_supervisor_hsym (symsync_chain_hsym),
-      .supervisor_chain_ctrl   (supervisor_chain_ctrl),
-      .supervisor_hostif_status(supervisor_hostif_status)
+      .clk                        (clk),
+      .rst_n                      (chain_rst_n),
+      .hostif_supervisor_ctrl     (hostif_supervisor_ctrl),
+      .hostif_supervisor_cfg      (hostif_supervisor_cfg),
+      .hostif_supervisor_reacq_cfg(hostif_supervisor_reacq_cfg),
+      .chain_supervisor_events    (chain_supervisor_events),
+      .symsync_supervisor_hsym    (symsync_chain_hsym),
+      .carrier_supervisor_doppler (carrier_hostif_status.doppler),
+      .supervisor_chain_ctrl      (supervisor_chain_ctrl),
+      .supervisor_chain_reacq     (supervisor_chain_reacq),
+      .supervisor_hostif_status   (supervisor_hostif_status)
+  );
+
+  // TELEMETRY
+  apd_supervisor_telemetry u_telemetry (
+      .clk                       (clk),
+      .rst_n                     (chain_rst_n),
+      .carrier_telemetry_lock    (carrier_supervisor_lock),
+      .carrier_telemetry_metric  (carrier_hostif_status.lock_metric),
+      .carrier_telemetry_doppler (carrier_hostif_status.doppler),
+      .hostif_telemetry_hsym_rate(hostif_symsync_cfg.hsym_rate),
+      .codegen_telemetry_replica (codegen_chain_replica),
+      .telemetry_hostif_data     (supervisor_hostif_telemetry)
   );
 
   // HOST INTERFACE
   apd_hostif u_hostif (
-      .clk                     (clk),
-      .rst_n                   (host_rst_n),
-      .chain_rst_n             (chain_rst_n),
-      .apb_paddr               (apb_paddr),
-      .apb_psel                (apb_psel),
-      .apb_penable             (apb_penable),
-      .apb_pwrite              (apb_pwrite),
-      .apb_pwdata              (apb_pwdata),
-      .apb_pstrb               (apb_pstrb),
-      .apb_pprot               (apb_pprot),
-      .apb_prdata              (apb_prdata),
-      .apb_pready              (apb_pready),
-      .apb_pslverr             (apb_pslverr),
-      .axis_tvalid             (axis_tvalid),
-      .axis_tready             (axis_tready),
-      .axis_tdata              (axis_tdata),
-      .irq                     (irq),
-      .tick                    (tick),
-      .symsync_hostif_symbol   (symsync_hostif_symbol),
-      .chain_hostif_events     (chain_supervisor_events),
-      .frontend_hostif_status  (frontend_hostif_status),
-      .codegen_hostif_status   (codegen_hostif_status),
-      .acq_hostif_status       (acq_hostif_status),
-      .dll_hostif_status       (dll_hostif_status),
-      .carrier_hostif_status   (carrier_hostif_status),
-      .symsync_hostif_status   (symsync_hostif_status),
-      .supervisor_hostif_status(supervisor_hostif_status),
-      .hostif_frontend_cfg     (hostif_frontend_cfg),
-      .hostif_codegen_cfg      (hostif_codegen_cfg),
-      .hostif_acq_cfg          (hostif_acq_cfg),
-      .hostif_dll_cfg          (hostif_dll_cfg),
-      .hostif_carrier_cfg      (hostif_carrier_cfg),
-      .hostif_symsync_cfg      (hostif_symsync_cfg),
-      .hostif_supervisor_cfg   (hostif_supervisor_cfg),
-      .hostif_supervisor_ctrl  (hostif_supervisor_ctrl),
-      .hostif_top_soft_reset   (hostif_top_soft_reset)
+      .clk                        (clk),
+      .rst_n                      (host_rst_n),
+      .chain_rst_n                (chain_rst_n),
+      .apb_paddr                  (apb_paddr),
+      .apb_psel                   (apb_psel),
+      .apb_penable                (apb_penable),
+      .apb_pwrite                 (apb_pwrite),
+      .apb_pwdata                 (apb_pwdata),
+      .apb_pstrb                  (apb_pstrb),
+      .apb_pprot                  (apb_pprot),
+      .apb_prdata                 (apb_prdata),
+      .apb_pready                 (apb_pready),
+      .apb_pslverr                (apb_pslverr),
+      .axis_tvalid                (axis_tvalid),
+      .axis_tready                (axis_tready),
+      .axis_tdata                 (axis_tdata),
+      .irq                        (irq),
+      .tick                       (tick),
+      .symsync_hostif_symbol      (symsync_hostif_symbol),
+      .chain_hostif_events        (chain_supervisor_events),
+      .frontend_hostif_status     (frontend_hostif_status),
+      .codegen_hostif_status      (codegen_hostif_status),
+      .acq_hostif_status          (acq_hostif_status),
+      .dll_hostif_status          (dll_hostif_status),
+      .carrier_hostif_status      (carrier_hostif_status),
+      .symsync_hostif_status      (symsync_hostif_status),
+      .supervisor_hostif_status   (supervisor_hostif_status),
+      .supervisor_hostif_telemetry(supervisor_hostif_telemetry),
+      .hostif_frontend_cfg        (hostif_frontend_cfg),
+      .hostif_codegen_cfg         (hostif_codegen_cfg),
+      .hostif_acq_cfg             (hostif_acq_cfg),
+      .hostif_dll_cfg             (hostif_dll_cfg),
+      .hostif_carrier_cfg         (hostif_carrier_cfg),
+      .hostif_symsync_cfg         (hostif_symsync_cfg),
+      .hostif_supervisor_cfg      (hostif_supervisor_cfg),
+      .hostif_supervisor_reacq_cfg(hostif_supervisor_reacq_cfg),
+      .hostif_supervisor_ctrl     (hostif_supervisor_ctrl),
+      .hostif_top_soft_reset      (hostif_top_soft_reset)
   );
 
 endmodule

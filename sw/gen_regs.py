@@ -54,8 +54,8 @@ IRQ_CAUSES = [
     ("NO_TRANSITION", "RX_STATE.NO_TRANSITION rises"),
     ("OVERFLOW", "A symbol is dropped because the FIFO is full"),
     ("APPLY_ERROR", "An apply is refused"),
-    ("SEARCH_WRAP", "Acquisition searched every code-rate bin without a detection"),
-    ("TICK", "The synchronized tick input rises"),
+    ("SEARCH_WRAP", "The search restarts after every code-rate bin and block was searched without a detection"),
+    ("TICK", "The synchronized tick input rises and the snapshot with the telemetry is latched"),
 ]
 
 # UNIT STATUS SNAPSHOT
@@ -83,6 +83,12 @@ STATUS = [
     (0x08C, "SS_TRANSITIONS", [("EVEN", 11, 0, "Transitions after even half-symbols"),
                                ("ODD", 27, 16, "Transitions after odd half-symbols"),
                                ("MID_PARITY", 31, 31, "Parity of first halves")], "symsync"),
+    (0x090, "TLM_RATIO", [("CN0", 15, 0, "C/N0, dB-Hz, signed Q8.8"), ("ESN0", 31, 16, "Es/N0, dB, signed Q8.8")],
+     "interface"),
+    (0x094, "TLM_DOPPLER", [("VALUE", 31, 0, "Carrier Doppler, Hz, signed Q28.4")], "interface"),
+    (0x098, "TLM_CODE_PHASE", [("PHASE", 20, 0, "Prompt half-chip index"),
+                               ("VALID", 31, 31, "Carrier lock at the last estimate")], "interface"),
+    (0x09C, "ACQ_RESTARTS", [("COUNT", 15, 0, "Search restarts, saturating")], "acq"),
 ]
 
 # CONFIGURATION
@@ -103,16 +109,16 @@ CONFIG = [
                         ("gold", 16, 16, 1, "S")], "codegen"),
     (0x15C, "CG_PERIOD", [("period", 19, 0, 1023, "S")], "codegen"),
 
-    (0x180, "ACQ_SEGMENT", [("seg_len", 6, 0, 48, "S"), ("dwell_len", 31, 16, 256, "S")], "acq"),
+    (0x180, "ACQ_SEGMENT", [("seg_len", 6, 0, 48, "S"), ("dwell_len", 31, 16, 15000, "S")], "acq"),
     (0x184, "ACQ_VERIFY", [("verify_a", 3, 0, 2, "S"), ("verify_b", 7, 4, 3, "S"),
-                           ("holdin_misses", 23, 16, 4, "R")], "acq"),
+                           ("holdin_misses", 23, 16, 2, "R")], "acq"),
     (0x188, "ACQ_SHIFT", [("energy_shift", 4, 0, 0, "R"), ("input_shift", 11, 8, 7, "R"),
                           ("floor_shift", 19, 16, 3, "R")], "acq"),
-    (0x18C, "ACQ_THRESH_MULT", [("thresh_mult", 23, 0, 87585, "R")], "acq"),
-    (0x190, "ACQ_BIN_STEP_LO", [("bin_step_lo", 31, 0, 0, "R")], "acq"),
+    (0x18C, "ACQ_THRESH_MULT", [("thresh_mult", 23, 0, 67929, "R")], "acq"),
+    (0x190, "ACQ_BIN_STEP_LO", [("bin_step_lo", 31, 0, 378302369, "R")], "acq"),
     (0x194, "ACQ_BIN_STEP_HI", [("bin_step_hi", 3, 0, 0, "R")], "acq"),
-    (0x198, "ACQ_BINS", [("bin_count", 5, 0, 1, "R"), ("code_blocks", 15, 8, 1, "S")], "acq"),
-    (0x19C, "ACQ_HOLDIN", [("holdin_mult", 15, 0, 320, "R"), ("holdin_shift", 19, 16, 10, "R")], "acq"),
+    (0x198, "ACQ_BINS", [("bin_count", 5, 0, 13, "R"), ("code_blocks", 17, 8, 1, "S")], "acq"),
+    (0x19C, "ACQ_HOLDIN", [("holdin_mult", 15, 0, 257, "R"), ("holdin_shift", 19, 16, 10, "R")], "acq"),
 
     (0x1C0, "DLL_GAIN", [("pull_kp_shift", 4, 0, 29, "R"), ("pull_ki_shift", 12, 8, 15, "R"),
                          ("track_kp_shift", 20, 16, 26, "R"), ("track_ki_shift", 28, 24, 8, "R")], "dll"),
@@ -120,8 +126,8 @@ CONFIG = [
     (0x1C8, "DLL_AID_RATIO", [("aid_ratio", 23, 0, 787411, "R")], "dll"),
     (0x1CC, "DLL_CORR_SHIFT", [("corr_shift", 3, 0, 0, "R")], "dll"),
 
-    (0x200, "CR_SWEEP_LOW", [("sweep_low", 31, 0, 0xFFFF36AC, "R")], "carrier"),
-    (0x204, "CR_SWEEP_HIGH", [("sweep_high", 31, 0, 0x0000C954, "R")], "carrier"),
+    (0x200, "CR_SWEEP_LOW", [("sweep_low", 31, 0, 0xFFF4341A, "R")], "carrier"),
+    (0x204, "CR_SWEEP_HIGH", [("sweep_high", 31, 0, 0x000BCBE6, "R")], "carrier"),
     (0x208, "CR_SWEEP_STEP", [("sweep_step", 23, 0, 916, "R")], "carrier"),
     (0x20C, "CR_PULL_K1", [("pull_k1", 15, 0, 60592, "R"), ("pull_k1_shift", 21, 16, 9, "R")], "carrier"),
     (0x210, "CR_PULL_K2", [("pull_k2", 15, 0, 35907, "R"), ("pull_k2_shift", 21, 16, 16, "R")], "carrier"),
@@ -131,25 +137,38 @@ CONFIG = [
     (0x220, "CR_ARM", [("arm_ref", 15, 0, 8192, "R"), ("arm_shift", 20, 16, 3, "R")], "carrier"),
     (0x224, "CR_COHERENT", [("coh_ref", 15, 0, 1109, "R"), ("agc_fast_shift", 20, 16, 8, "R"),
                             ("agc_slow_shift", 28, 24, 11, "R")], "carrier"),
-    (0x228, "CR_LOCK_LEN", [("prelock_len", 11, 0, 256, "R"), ("verify_len", 31, 16, 1024, "R")], "carrier"),
-    (0x22C, "CR_LOCK_FRAC", [("prelock_frac", 7, 0, 77, "R"), ("lock_frac", 15, 8, 77, "R"),
+    (0x228, "CR_LOCK_LEN", [("prelock_len", 11, 0, 1024, "R"), ("verify_len", 31, 16, 8192, "R")], "carrier"),
+    (0x22C, "CR_LOCK_FRAC", [("prelock_frac", 7, 0, 18, "R"), ("lock_frac", 15, 8, 13, "R"),
                              ("falselock_frac", 23, 16, 64, "R")], "carrier"),
-    (0x230, "CR_SETTLE", [("settle_len", 15, 0, 2048, "R"), ("skip_len", 31, 16, 7200, "R")], "carrier"),
+    (0x230, "CR_SETTLE", [("settle_len", 15, 0, 4096, "R"), ("skip_len", 31, 16, 7200, "R")], "carrier"),
 
     (0x240, "SS_HSYM_RATE", [("hsym_rate", 31, 0, 0x054EF45A, "S")], "symsync"),
-    (0x244, "SS_LOOP_GAIN", [("timing_kp_shift", 4, 0, 14, "R"), ("timing_ki_shift", 12, 8, 24, "R"),
-                        ("dttl_kp_shift", 20, 16, 5, "R"), ("dttl_ki_shift", 28, 24, 14, "R")], "symsync"),
+    (0x244, "SS_LOOP_GAIN", [("timing_kp_shift", 4, 0, 15, "R"), ("timing_ki_shift", 12, 8, 29, "R"),
+                        ("dttl_kp_shift", 20, 16, 8, "R"), ("dttl_ki_shift", 28, 24, 23, "R")], "symsync"),
     (0x248, "SS_DTTL", [("dttl_window", 1, 0, 2, "R"), ("arm_shift", 11, 8, 4, "R")], "symsync"),
-    (0x24C, "SS_SETTLE", [("settle_len", 15, 0, 512, "R"), ("settle_thresh", 31, 16, 10890, "R")], "symsync"),
-    (0x250, "SS_SCAN", [("scan_len", 11, 0, 64, "R"), ("notrans_len", 31, 16, 512, "R")], "symsync"),
-    (0x254, "SS_LOCK", [("lock_thresh", 15, 0, 16, "R"), ("lock_shift", 19, 16, 8, "R")], "symsync"),
-    (0x258, "SS_AMBIGUITY", [("ambig_len", 11, 0, 64, "R"), ("ambig_margin", 23, 16, 16, "R")], "symsync"),
+    (0x24C, "SS_SETTLE", [("settle_len", 15, 0, 16384, "R"), ("settle_thresh", 31, 16, 1604, "R")], "symsync"),
+    (0x250, "SS_SCAN", [("scan_len", 11, 0, 1024, "R"), ("notrans_len", 31, 16, 16384, "R")], "symsync"),
+    (0x254, "SS_LOCK", [("lock_thresh", 15, 0, 3, "R"), ("lock_shift", 19, 16, 10, "R")], "symsync"),
+    (0x258, "SS_AMBIGUITY", [("ambig_len", 11, 0, 2560, "R"), ("ambig_margin", 23, 16, 175, "R")], "symsync"),
     (0x25C, "SS_AMPLITUDE", [("amp_ref", 7, 0, 16, "R"), ("amp_shift", 11, 8, 3, "R")], "symsync"),
 
-    (0x280, "SUP_TIMEOUT0", [("timeout_agc", 15, 0, 64, "R"), ("timeout_pullin", 31, 16, 1024, "R")], "supervisor"),
-    (0x284, "SUP_TIMEOUT1", [("timeout_sweep", 15, 0, 16384, "R"), ("timeout_cverify", 31, 16, 256, "R")], "supervisor"),
+    (0x280, "SUP_TIMEOUT0", [("timeout_agc", 15, 0, 64, "R"), ("timeout_pullin", 31, 16, 2543, "R")], "supervisor"),
+    (0x284, "SUP_TIMEOUT1", [("timeout_sweep", 15, 0, 15259, "R"), ("timeout_cverify", 31, 16, 256, "R")], "supervisor"),
     (0x288, "SUP_TIMEOUT2", [("timeout_ctrack", 15, 0, 512, "R"), ("timeout_symsync", 31, 16, 1024, "R")], "supervisor"),
     (0x28C, "SUP_DROPOUT", [("eval_len", 15, 0, 432, "R"), ("dropout_count", 23, 16, 4, "R")], "supervisor"),
+    (0x290, "SUP_REACQ", [("reacq_enable", 0, 0, 0, "R"), ("reacq_window", 15, 8, 4, "R"),
+                          ("timeout_reacq", 31, 16, 1024, "R")], "supervisor"),
+]
+
+# APPLY LIMITS
+# (field, registers, minimum, maximum, reason); an apply with a shadow value outside is refused
+LIMITS = [
+    ("agc_ref", "FE_AGC", 16, 1000, "Above 1000 the front-end output clips noise, below 16 the AGC may never settle"),
+    ("agc_shift", "FE_AGC", 1, 15, "0 makes the gain loop ring"),
+    ("chip_rate", "CG_CHIP_RATE_LO, CG_CHIP_RATE_HI", 0x0C49BA5E353F, 0x7AE147AE147B,
+     "0.5 to 5 Mchip/s, at least four samples per chip"),
+    ("hsym_rate", "SS_HSYM_RATE", 1 << 20, 1 << 28, "Range of the symbol timing NCO"),
+    ("sweep_step", "CR_SWEEP_STEP", 1, (1 << 24) - 1, "0 never moves the sweep"),
 ]
 
 ACTIVE_OFFSET = 0x400
@@ -217,6 +236,12 @@ def header():
             lines.append(define(f"APD_{name}_{field.upper()}_MASK", f"0x{mask(msb, lsb):08X}u"))
     lines.append("")
 
+    lines.append("/* APPLY LIMITS (also refused: sweep_low >= sweep_high, signed) */")
+    for field, _, low, high, _ in LIMITS:
+        lines.append(define(f"APD_LIMIT_{field.upper()}_MIN", f"0x{low:X}ull"))
+        lines.append(define(f"APD_LIMIT_{field.upper()}_MAX", f"0x{high:X}ull"))
+    lines.append("")
+
     lines.append("/* Every configuration register, for loops over the map */")
     lines.append("#define APD_CONFIG_REGISTERS(X) \\")
     lines += [f"  X(APD_{name}) \\" for _, name, _, _ in CONFIG]
@@ -282,6 +307,14 @@ def document():
     out += table("Configuration fields (shadow set RW, active set RO at + 0x400)",
                  ["Address", "Register", "Bits", "Field", "Reset", "Class", "Format"],
                  [8, 18, 7, 18, 12, 6, 31], rows)
+
+    rows = [[f"``{field}``", registers, f"0x{low:X}" if low >= 1 << 20 else f"{low}",
+             f"0x{high:X}" if high >= 1 << 20 else f"{high}", reason]
+            for field, registers, low, high, reason in LIMITS]
+    rows.append(["``sweep_low``, ``sweep_high``", "CR_SWEEP_LOW, CR_SWEEP_HIGH", "", "",
+                 "``sweep_low`` must be below ``sweep_high`` (signed), or the sweep reverses on every update"])
+    out += table("Apply limits (an apply with a shadow value outside is refused)",
+                 ["Field", "Registers", "Minimum", "Maximum", "Reason"], [16, 22, 14, 14, 34], rows)
     return "\n".join(out)
 
 

@@ -1,35 +1,43 @@
 // APB, stream, FIFO and interrupt assertions on the host interface.
 module apd_hostif_checker
   import apd_pkg::*;
+  import apd_hostif_pkg::cfg_set_t;
+  import apd_hostif_map_pkg::StructuralMask;
 #(
     parameter int unsigned FifoDepth = 16,
     parameter int unsigned FifoCountWidth = $clog2(FifoDepth) + 1,
     parameter int unsigned IrqCauses = 11
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      chain_rst_n,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           chain_rst_n,
     // APB4
-    input logic [  ApbAddrWidth-1:0] apb_paddr,
-    input logic                      apb_psel,
-    input logic                      apb_penable,
-    input logic                      apb_pwrite,
-    input logic [  ApbDataWidth-1:0] apb_pwdata,
-    input logic [  ApbStrbWidth-1:0] apb_pstrb,
-    input logic                      apb_pready,
-    input logic                      apb_pslverr,
+    input logic      [  ApbAddrWidth-1:0] apb_paddr,
+    input logic                           apb_psel,
+    input logic                           apb_penable,
+    input logic                           apb_pwrite,
+    input logic      [  ApbDataWidth-1:0] apb_pwdata,
+    input logic      [  ApbStrbWidth-1:0] apb_pstrb,
+    input logic                           apb_pready,
+    input logic                           apb_pslverr,
     // STREAM
-    input logic                      axis_tvalid,
-    input logic                      axis_tready,
-    input logic [ AxisDataWidth-1:0] axis_tdata,
+    input logic                           axis_tvalid,
+    input logic                           axis_tready,
+    input logic      [ AxisDataWidth-1:0] axis_tdata,
     // INTERNALS
-    input logic                      fifo_push,
-    input logic                      fifo_pop,
-    input logic                      fifo_flush,
-    input logic [FifoCountWidth-1:0] fifo_count,
-    input logic [     IrqCauses-1:0] irq_status,
-    input logic [     IrqCauses-1:0] irq_enable,
-    input logic                      irq
+    input logic                           fifo_push,
+    input logic                           fifo_pop,
+    input logic                           fifo_flush,
+    input logic      [FifoCountWidth-1:0] fifo_count,
+    input logic      [     IrqCauses-1:0] irq_status,
+    input logic      [     IrqCauses-1:0] irq_enable,
+    input logic                           irq,
+    // APPLY
+    input logic                           apply,
+    input logic                           apply_error,
+    input rx_state_e                      state,
+    input cfg_set_t                       shadow,
+    input cfg_set_t                       active
 );
 
   // APB PROTOCOL
@@ -123,6 +131,49 @@ module apd_hostif_checker
   a_irq_is_enabled_or :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
+  // APPLY
+  cfg_set_t  shadow_prev_q;
+  cfg_set_t  active_prev_q;
+  rx_state_e state_prev_q;
+  logic      apply_prev_q;
+  logic      apply_error_prev_q;
+  logic      past_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_prev_q      <= '0;
+      active_prev_q      <= '0;
+      state_prev_q       <= RxIdle;
+      apply_prev_q       <= 1'b0;
+      apply_error_prev_q <= 1'b0;
+      past_valid_q       <= 1'b0;
+    end else begin
+      shadow_prev_q      <= shadow;
+      active_prev_q      <= active;
+      state_prev_q       <= state;
+      apply_prev_q       <= apply;
+      apply_error_prev_q <= apply_error;
+      past_valid_q       <= 1'b1;
+    end
+  end
+
+  a_error_only_on_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_error |-> apply);
+
+  a_active_changes_only_on_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && (active != active_prev_q) |-> apply_prev_q && !apply_error_prev_q);
+
+  a_apply_copies_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apply_prev_q && !apply_error_prev_q |-> active == shadow_prev_q);
+
+  // Structural fields change only through an apply in IDLE
+  a_structural_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && (((active ^ active_prev_q) & StructuralMask) != '0) |->
+      state_prev_q == RxIdle);
+
   // COVER
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) axis_tvalid && !axis_tready);
@@ -159,5 +210,10 @@ bind apd_hostif apd_hostif_checker #(
     .fifo_count (u_stream.count_q),
     .irq_status (u_control.irq_status_q),
     .irq_enable (u_control.irq_enable_q),
-    .irq        (irq)
+    .irq        (irq),
+    .apply      (apb_config_apply),
+    .apply_error(config_irq_apply_error),
+    .state      (supervisor_hostif_status.state),
+    .shadow     (u_config.shadow_q),
+    .active     (u_config.active_q)
 );

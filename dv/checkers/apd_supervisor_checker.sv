@@ -6,9 +6,11 @@ module apd_supervisor_checker
     input logic               rst_n,
     input host_ctrl_t         hostif_supervisor_ctrl,
     input supervisor_cfg_t    hostif_supervisor_cfg,
+    input reacq_cfg_t         hostif_supervisor_reacq_cfg,
     input events_t            chain_supervisor_events,
     input hsym_t              symsync_supervisor_hsym,
     input sup_ctrl_t          supervisor_chain_ctrl,
+    input reacq_t             supervisor_chain_reacq,
     input supervisor_status_t supervisor_hostif_status
 );
 
@@ -17,6 +19,10 @@ module apd_supervisor_checker
   logic      enable_prev_q;
   logic      lock_prev_q;
   logic      past_valid_q;
+  logic      fast_prev_q;
+  logic      reacq_enable_prev_q;
+  logic      pn_lock_prev_q;
+  logic      carrier_lock_prev_q;
   events_t   events;
 
   assign state  = supervisor_chain_ctrl.state;
@@ -24,15 +30,23 @@ module apd_supervisor_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_prev_q  <= RxIdle;
-      enable_prev_q <= 1'b0;
-      lock_prev_q   <= 1'b0;
-      past_valid_q  <= 1'b0;
+      state_prev_q        <= RxIdle;
+      enable_prev_q       <= 1'b0;
+      lock_prev_q         <= 1'b0;
+      past_valid_q        <= 1'b0;
+      fast_prev_q         <= 1'b0;
+      reacq_enable_prev_q <= 1'b0;
+      pn_lock_prev_q      <= 1'b0;
+      carrier_lock_prev_q <= 1'b0;
     end else begin
-      state_prev_q  <= state;
-      enable_prev_q <= hostif_supervisor_ctrl.enable;
-      lock_prev_q   <= events.symbol_lock & events.ambiguity_resolved;
-      past_valid_q  <= 1'b1;
+      state_prev_q        <= state;
+      enable_prev_q       <= hostif_supervisor_ctrl.enable;
+      lock_prev_q         <= events.symbol_lock & events.ambiguity_resolved;
+      past_valid_q        <= 1'b1;
+      fast_prev_q         <= supervisor_chain_ctrl.fast_reacq;
+      reacq_enable_prev_q <= hostif_supervisor_reacq_cfg.enable;
+      pn_lock_prev_q      <= events.pn_lock;
+      carrier_lock_prev_q <= events.carrier_lock;
     end
   end
 
@@ -105,11 +119,13 @@ module apd_supervisor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (state > state_prev_q) |-> (past_valid_q && (state == rx_state_e'(state_prev_q + 1'b1))));
 
-  // Backward moves land only on IDLE, PN_SEARCH, CARRIER_SWEEP or SYMBOL_SYNC
+  // Backward moves land only on IDLE, PN_SEARCH, CARRIER_SWEEP or SYMBOL_SYNC, or on PN_VERIFY
+  // at the start of a fast pass
   a_backward_targets :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state < state_prev_q) |->
-      (state inside {RxIdle, RxPnSearch, RxCarrierSweep, RxSymbolSync}));
+      ((state inside {RxIdle, RxPnSearch, RxCarrierSweep, RxSymbolSync})
+       || ((state == RxPnVerify) && supervisor_chain_ctrl.fast_reacq)));
 
   // DATA_VALID needs symbol lock and a resolved ambiguity
   a_data_valid_entry :
@@ -133,8 +149,45 @@ module apd_supervisor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     past_valid_q && (state != state_prev_q) |-> supervisor_chain_ctrl.entry);
 
-  a_no_fast_reacq :
-  assert property (@(posedge clk) disable iff (!rst_n) !supervisor_chain_ctrl.fast_reacq);
+  // TIMEOUTS
+  // Only waiting states time out, and a timeout never goes back past a lock that still holds
+  a_timeout_in_waiting_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_hostif_status.timeout |->
+      (state_prev_q inside {RxAgcSettle, RxPnVerify, RxCodePullin, RxCarrierSweep,
+                            RxCarrierVerify, RxCarrierTrack, RxSymbolSync}));
+
+  a_timeout_keeps_pn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_hostif_status.timeout && pn_lock_prev_q && (state_prev_q >= RxCodePullin) |->
+      state >= RxCodePullin);
+
+  a_timeout_keeps_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_hostif_status.timeout && pn_lock_prev_q && carrier_lock_prev_q
+    && (state_prev_q >= RxCarrierTrack) |-> state == state_prev_q);
+
+  // FAST REACQUISITION
+  a_fast_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_chain_ctrl.fast_reacq |->
+      (state inside {RxPnVerify, RxCodePullin, RxCarrierSweep, RxCarrierVerify}));
+
+  // A fast pass starts only on a dropout out of tracking with the enable set
+  a_fast_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_chain_ctrl.fast_reacq && !fast_prev_q |->
+      (past_valid_q && (state_prev_q >= RxCarrierTrack) && supervisor_hostif_status.dropout
+       && reacq_enable_prev_q));
+
+  a_fast_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && (supervisor_chain_ctrl.fast_reacq != fast_prev_q) |->
+      supervisor_chain_ctrl.entry);
+
+  a_coast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_chain_reacq.coast == (supervisor_chain_ctrl.fast_reacq && (state == RxPnVerify)));
 
   // Bounded dropout detection
   a_pn_dropout_bound :
@@ -155,15 +208,20 @@ module apd_supervisor_checker
   c_dropout :
   cover property (@(posedge clk) disable iff (!rst_n) supervisor_hostif_status.dropout);
 
+  c_fast_complete :
+  cover property (@(posedge clk) disable iff (!rst_n) fast_prev_q && (state == RxCarrierTrack));
+
 endmodule
 
 bind apd_supervisor apd_supervisor_checker u_apd_supervisor_checker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .hostif_supervisor_ctrl  (hostif_supervisor_ctrl),
-    .hostif_supervisor_cfg   (hostif_supervisor_cfg),
-    .chain_supervisor_events (chain_supervisor_events),
-    .symsync_supervisor_hsym (symsync_supervisor_hsym),
-    .supervisor_chain_ctrl   (supervisor_chain_ctrl),
-    .supervisor_hostif_status(supervisor_hostif_status)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .hostif_supervisor_ctrl     (hostif_supervisor_ctrl),
+    .hostif_supervisor_cfg      (hostif_supervisor_cfg),
+    .hostif_supervisor_reacq_cfg(hostif_supervisor_reacq_cfg),
+    .chain_supervisor_events    (chain_supervisor_events),
+    .symsync_supervisor_hsym    (symsync_supervisor_hsym),
+    .supervisor_chain_ctrl      (supervisor_chain_ctrl),
+    .supervisor_chain_reacq     (supervisor_chain_reacq),
+    .supervisor_hostif_status   (supervisor_hostif_status)
 );

@@ -2,17 +2,20 @@
 module apd_supervisor_formal
   import apd_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            enable,
-    input events_t         events,
-    input logic            hsym_valid,
-    input supervisor_cfg_t cfg
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   enable,
+    input events_t                events,
+    input logic                   hsym_valid,
+    input supervisor_cfg_t        cfg,
+    input reacq_cfg_t             reacq_cfg,
+    input logic            [31:0] doppler
 );
 
   host_ctrl_t         ctrl;
   hsym_t              hsym;
   sup_ctrl_t          chain_ctrl;
+  reacq_t             reacq;
   supervisor_status_t status;
   rx_state_e          state;
 
@@ -23,14 +26,17 @@ module apd_supervisor_formal
   apd_supervisor #(
       .PrescaleLog2(2)
   ) u_supervisor (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .hostif_supervisor_ctrl  (ctrl),
-      .hostif_supervisor_cfg   (cfg),
-      .chain_supervisor_events (events),
-      .symsync_supervisor_hsym (hsym),
-      .supervisor_chain_ctrl   (chain_ctrl),
-      .supervisor_hostif_status(status)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .hostif_supervisor_ctrl     (ctrl),
+      .hostif_supervisor_cfg      (cfg),
+      .hostif_supervisor_reacq_cfg(reacq_cfg),
+      .chain_supervisor_events    (events),
+      .symsync_supervisor_hsym    (hsym),
+      .carrier_supervisor_doppler (doppler),
+      .supervisor_chain_ctrl      (chain_ctrl),
+      .supervisor_chain_reacq     (reacq),
+      .supervisor_hostif_status   (status)
   );
 
   assign state = chain_ctrl.state;
@@ -55,17 +61,22 @@ module apd_supervisor_formal
     assume (cfg.timeout_agc <= 16'd2 && cfg.timeout_pullin <= 16'd2);
     assume (cfg.timeout_sweep <= 16'd2 && cfg.timeout_cverify <= 16'd2);
     assume (cfg.timeout_ctrack <= 16'd2 && cfg.timeout_symsync <= 16'd2);
+    assume (reacq_cfg.timeout_reacq <= 16'd2);
   end
 
+  // The fast enable may change at any time, the other settings stay constant after reset
   supervisor_cfg_t cfg_prev_q;
+  reacq_cfg_t      reacq_cfg_prev_q;
 
   always_ff @(posedge clk) begin
-    cfg_prev_q <= cfg;
+    cfg_prev_q       <= cfg;
+    reacq_cfg_prev_q <= reacq_cfg;
   end
 
   always_comb begin
     if (!init_q) begin
       assume (cfg == cfg_prev_q);
+      assume (reacq_cfg.timeout_reacq == reacq_cfg_prev_q.timeout_reacq);
     end
   end
 
@@ -74,18 +85,30 @@ module apd_supervisor_formal
   logic      enable_prev_q;
   logic      lock_prev_q;
   logic      past_valid_q;
+  logic      fast_prev_q;
+  logic      reacq_enable_prev_q;
+  logic      pn_lock_prev_q;
+  logic      carrier_lock_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_prev_q  <= RxIdle;
-      enable_prev_q <= 1'b0;
-      lock_prev_q   <= 1'b0;
-      past_valid_q  <= 1'b0;
+      state_prev_q        <= RxIdle;
+      enable_prev_q       <= 1'b0;
+      lock_prev_q         <= 1'b0;
+      past_valid_q        <= 1'b0;
+      fast_prev_q         <= 1'b0;
+      reacq_enable_prev_q <= 1'b0;
+      pn_lock_prev_q      <= 1'b0;
+      carrier_lock_prev_q <= 1'b0;
     end else begin
-      state_prev_q  <= state;
-      enable_prev_q <= enable;
-      lock_prev_q   <= events.symbol_lock & events.ambiguity_resolved;
-      past_valid_q  <= 1'b1;
+      state_prev_q        <= state;
+      enable_prev_q       <= enable;
+      lock_prev_q         <= events.symbol_lock & events.ambiguity_resolved;
+      past_valid_q        <= 1'b1;
+      fast_prev_q         <= chain_ctrl.fast_reacq;
+      reacq_enable_prev_q <= reacq_cfg.enable;
+      pn_lock_prev_q      <= events.pn_lock;
+      carrier_lock_prev_q <= events.carrier_lock;
     end
   end
 
@@ -147,7 +170,7 @@ module apd_supervisor_formal
   assert property (@(posedge clk)
     !(checking && state < state_prev_q)
     || state == RxIdle || state == RxPnSearch || state == RxCarrierSweep
-    || state == RxSymbolSync);
+    || state == RxSymbolSync || (state == RxPnVerify && chain_ctrl.fast_reacq));
 
   a_data_valid_entry :
   assert property (@(posedge clk)
@@ -162,6 +185,43 @@ module apd_supervisor_formal
   assert property (@(posedge clk)
     !(checking && state == RxCarrierSweep && state_prev_q != RxCarrierSweep)
     || state_prev_q >= RxCodePullin);
+
+  // Only waiting states time out, and a timeout never goes back past a lock that still holds
+  a_timeout_in_waiting_states :
+  assert property (@(posedge clk)
+    !(checking && status.timeout)
+    || (state_prev_q >= RxAgcSettle && state_prev_q <= RxSymbolSync
+        && state_prev_q != RxPnSearch));
+
+  a_timeout_keeps_pn :
+  assert property (@(posedge clk)
+    !(checking && status.timeout && pn_lock_prev_q && state_prev_q >= RxCodePullin)
+    || state >= RxCodePullin);
+
+  a_timeout_keeps_carrier :
+  assert property (@(posedge clk)
+    !(checking && status.timeout && pn_lock_prev_q && carrier_lock_prev_q
+      && state_prev_q >= RxCarrierTrack)
+    || state == state_prev_q);
+
+  a_fast_states :
+  assert property (@(posedge clk)
+    !(rst_n && chain_ctrl.fast_reacq)
+    || state == RxPnVerify || state == RxCodePullin || state == RxCarrierSweep
+    || state == RxCarrierVerify);
+
+  a_fast_start :
+  assert property (@(posedge clk)
+    !(checking && chain_ctrl.fast_reacq && !fast_prev_q)
+    || (state_prev_q >= RxCarrierTrack && status.dropout && reacq_enable_prev_q));
+
+  a_fast_with_entry :
+  assert property (@(posedge clk)
+    !(checking && chain_ctrl.fast_reacq != fast_prev_q) || chain_ctrl.entry);
+
+  a_coast :
+  assert property (@(posedge clk)
+    !rst_n || reacq.coast == (chain_ctrl.fast_reacq && state == RxPnVerify));
 
   a_state_legal :
   assert property (@(posedge clk) !rst_n || state <= RxDataValid);
@@ -184,6 +244,13 @@ module apd_supervisor_formal
 
   c_symbol_timeout :
   cover property (@(posedge clk) rst_n && chain_ctrl.dttl_restart && state == RxSymbolSync);
+
+  c_fast_complete :
+  cover property (@(posedge clk) checking && fast_prev_q && state == RxCarrierTrack);
+
+  c_fast_fallback :
+  cover property (@(posedge clk)
+    checking && fast_prev_q && state_prev_q == RxPnVerify && state == RxPnSearch);
 
   c_sweep_without_transitions :
   cover property (@(posedge clk)

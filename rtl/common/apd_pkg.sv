@@ -180,7 +180,7 @@ package apd_pkg;
     logic [7:0]                 holdin_misses;
     logic [CodeOffsetWidth-1:0] bin_step;       // signed
     logic [RateBinWidth-1:0]    bin_count;
-    logic [7:0]                 code_blocks;    // 4096-half-chip blocks per code
+    logic [9:0]                 code_blocks;    // 4096-half-chip blocks per code
     logic [3:0]                 holdin_shift;   // prompt requantization for hold-in
     logic [15:0]                holdin_mult;    // unsigned Q8.8
   } acq_cfg_t;
@@ -273,6 +273,7 @@ package apd_pkg;
     logic [15:0]               dwell_count;
     logic [15:0]               detect_count;
     logic [RateBinWidth-1:0]   bin;
+    logic [15:0]               wrap_count;    // search restarts, saturating
   } acq_status_t;
 
   typedef struct packed {
@@ -307,5 +308,32 @@ package apd_pkg;
     logic      timeout;       // pulse
     logic      notrans_flag;  // sticky, SYMBOL_SYNC timed out
   } supervisor_status_t;
+
+  // FAST REACQUISITION
+  localparam int unsigned ReacqWindowWidth = 8;  // half-chips either side of the replica
+
+  typedef struct packed {
+    logic                        enable;
+    logic [ReacqWindowWidth-1:0] window;
+    logic [TimeoutWidth-1:0]     timeout_reacq;  // fast PN_VERIFY and CARRIER_SWEEP
+  } reacq_cfg_t;
+
+  // Valid while fast_reacq is set
+  typedef struct packed {
+    logic                        coast;    // code NCO keeps its last total rate
+    logic [ReacqWindowWidth-1:0] window;   // verify window around the coasting replica
+    logic [DopplerWidth-1:0]     doppler;  // signed, last half-symbol with PN and carrier lock
+  } reacq_t;
+
+  // TELEMETRY
+  localparam int unsigned TelemetryDbWidth = 16;  // signed Q8.8 dB
+
+  typedef struct packed {
+    logic                               valid;       // carrier lock at the last estimate
+    logic signed [TelemetryDbWidth-1:0] cn0;         // dB-Hz
+    logic signed [TelemetryDbWidth-1:0] esn0;        // dB
+    logic signed [31:0]                 doppler;     // Hz, Q28.4
+    logic [HalfChipWidth-1:0]           code_phase;  // prompt half-chip index
+  } telemetry_t;
 
 endpackage

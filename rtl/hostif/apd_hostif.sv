@@ -34,6 +34,7 @@ module apd_hostif
     input  carrier_status_t                        carrier_hostif_status,
     input  symsync_status_t                        symsync_hostif_status,
     input  supervisor_status_t                     supervisor_hostif_status,
+    input  telemetry_t                             supervisor_hostif_telemetry,
     output frontend_cfg_t                          hostif_frontend_cfg,
     output codegen_cfg_t                           hostif_codegen_cfg,
     output acq_cfg_t                               hostif_acq_cfg,
@@ -41,6 +42,7 @@ module apd_hostif
     output carrier_cfg_t                           hostif_carrier_cfg,
     output symsync_cfg_t                           hostif_symsync_cfg,
     output supervisor_cfg_t                        hostif_supervisor_cfg,
+    output reacq_cfg_t                             hostif_supervisor_reacq_cfg,
     output host_ctrl_t                             hostif_supervisor_ctrl,
     output logic                                   hostif_top_soft_reset
 );
@@ -130,13 +132,14 @@ module apd_hostif
       .config_irq_apply_error (config_irq_apply_error)
   );
 
-  assign hostif_frontend_cfg   = config_chain_active.frontend;
-  assign hostif_codegen_cfg    = config_chain_active.codegen;
-  assign hostif_acq_cfg        = config_chain_active.acq;
-  assign hostif_dll_cfg        = config_chain_active.dll;
-  assign hostif_carrier_cfg    = config_chain_active.carrier;
-  assign hostif_symsync_cfg    = config_chain_active.symsync;
-  assign hostif_supervisor_cfg = config_chain_active.supervisor;
+  assign hostif_frontend_cfg         = config_chain_active.frontend;
+  assign hostif_codegen_cfg          = config_chain_active.codegen;
+  assign hostif_acq_cfg              = config_chain_active.acq;
+  assign hostif_dll_cfg              = config_chain_active.dll;
+  assign hostif_carrier_cfg          = config_chain_active.carrier;
+  assign hostif_symsync_cfg          = config_chain_active.symsync;
+  assign hostif_supervisor_cfg       = config_chain_active.supervisor;
+  assign hostif_supervisor_reacq_cfg = config_chain_active.reacq;
 
   // TICK
   apd_sync_2ff #(
@@ -150,12 +153,13 @@ module apd_hostif
 
   // CONTROL AND STATUS
   always_comb begin
-    chain_hostif_status.frontend = frontend_hostif_status;
-    chain_hostif_status.codegen  = codegen_hostif_status;
-    chain_hostif_status.acq      = acq_hostif_status;
-    chain_hostif_status.dll      = dll_hostif_status;
-    chain_hostif_status.carrier  = carrier_hostif_status;
-    chain_hostif_status.symsync  = symsync_hostif_status;
+    chain_hostif_status.frontend  = frontend_hostif_status;
+    chain_hostif_status.codegen   = codegen_hostif_status;
+    chain_hostif_status.acq       = acq_hostif_status;
+    chain_hostif_status.dll       = dll_hostif_status;
+    chain_hostif_status.carrier   = carrier_hostif_status;
+    chain_hostif_status.symsync   = symsync_hostif_status;
+    chain_hostif_status.telemetry = supervisor_hostif_telemetry;
   end
 
   apd_hostif_control u_control (

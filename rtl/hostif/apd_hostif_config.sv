@@ -22,6 +22,8 @@ module apd_hostif_config
   cfg_set_t                    active_q;
   logic                        shadow_write;
   logic                        apply_refused;
+  logic                        structural_refused;
+  logic                        range_refused;
   logic     [ApbAddrWidth-1:0] shadow_addr;
   logic                        in_active_window;
 
@@ -57,9 +59,23 @@ module apd_hostif_config
   end
 
   // APPLY
-  assign apply_refused = (supervisor_hostif_state != RxIdle) & cfg_structural_differs(
+  // Values that put a unit outside its documented operation refuse the apply in every state.
+  always_comb begin
+    range_refused = (shadow_q.frontend.agc_ref < AgcRefMin)
+                  | (shadow_q.frontend.agc_ref > AgcRefMax);
+    range_refused |= shadow_q.frontend.agc_shift < AgcShiftMin;
+    range_refused |= (shadow_q.codegen.chip_rate < ChipRateMin)
+                   | (shadow_q.codegen.chip_rate > ChipRateMax);
+    range_refused |= (shadow_q.symsync.hsym_rate < HsymRateMin)
+                   | (shadow_q.symsync.hsym_rate > HsymRateMax);
+    range_refused |= $signed(shadow_q.carrier.sweep_low) >= $signed(shadow_q.carrier.sweep_high);
+    range_refused |= shadow_q.carrier.sweep_step == '0;
+  end
+
+  assign structural_refused = (supervisor_hostif_state != RxIdle) & cfg_structural_differs(
       shadow_q, active_q
   );
+  assign apply_refused = structural_refused | range_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

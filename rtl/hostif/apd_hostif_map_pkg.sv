@@ -19,7 +19,7 @@ package apd_hostif_map_pkg;
       RegCrLockLen, RegCrLockFrac, RegCrSettle,
       RegSsHsymRate, RegSsLoopGain, RegSsDttl, RegSsSettle, RegSsScan, RegSsLock,
       RegSsAmbiguity, RegSsAmplitude,
-      RegSupTimeout0, RegSupTimeout1, RegSupTimeout2, RegSupDropout:
+      RegSupTimeout0, RegSupTimeout1, RegSupTimeout2, RegSupDropout, RegSupReacq:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -73,7 +73,7 @@ package apd_hostif_map_pkg;
       RegAcqBinStepHigh: data[3:0] = cfg.acq.bin_step[35:32];
       RegAcqBins: begin
         data[5:0]  = cfg.acq.bin_count;
-        data[15:8] = cfg.acq.code_blocks;
+        data[17:8] = cfg.acq.code_blocks;
       end
       RegAcqHoldin: begin
         data[15:0]  = cfg.acq.holdin_mult;
@@ -151,7 +151,12 @@ package apd_hostif_map_pkg;
         data[15:0]  = cfg.supervisor.eval_len;
         data[23:16] = cfg.supervisor.dropout_count;
       end
-      default: data = '0;
+      RegSupReacq: begin
+        data[0]     = cfg.reacq.enable;
+        data[15:8]  = cfg.reacq.window;
+        data[31:16] = cfg.reacq.timeout_reacq;
+      end
+      default:        data = '0;
     endcase
     return data;
   endfunction
@@ -206,7 +211,7 @@ package apd_hostif_map_pkg;
       RegAcqBinStepHigh: next.acq.bin_step[35:32] = data[3:0];
       RegAcqBins: begin
         next.acq.bin_count   = data[5:0];
-        next.acq.code_blocks = data[15:8];
+        next.acq.code_blocks = data[17:8];
       end
       RegAcqHoldin: begin
         next.acq.holdin_mult  = data[15:0];
@@ -284,6 +289,11 @@ package apd_hostif_map_pkg;
         next.supervisor.eval_len      = data[15:0];
         next.supervisor.dropout_count = data[23:16];
       end
+      RegSupReacq: begin
+        next.reacq.enable        = data[0];
+        next.reacq.window        = data[15:8];
+        next.reacq.timeout_reacq = data[31:16];
+      end
       default:        next = cfg;
     endcase
     return next;
@@ -316,7 +326,8 @@ package apd_hostif_map_pkg;
       RegFeStatus, RegFeDigitalGain, RegCgChip, RegCgRateLow, RegCgRateHigh,
       RegAcqPeakIndex, RegAcqPeakEnergy, RegAcqNoiseFloor, RegAcqThreshold, RegAcqCrossCount,
       RegAcqCounts, RegDllDiscriminator, RegDllIntegratorLow, RegDllIntegratorHigh,
-      RegCrDoppler, RegCrLock, RegCrArmGain, RegSsGain, RegSsTiming, RegSsTransitions:
+      RegCrDoppler, RegCrLock, RegCrArmGain, RegSsGain, RegSsTiming, RegSsTransitions,
+      RegTlmRatio, RegTlmDoppler, RegTlmCodePhase, RegAcqRestarts:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -353,6 +364,13 @@ package apd_hostif_map_pkg;
         data[11:0]  = status.symsync.count_even;
         data[27:16] = status.symsync.count_odd;
         data[31]    = status.symsync.mid_parity;
+      end
+      RegTlmRatio: data = {status.telemetry.esn0, status.telemetry.cn0};
+      RegTlmDoppler: data = status.telemetry.doppler;
+      RegAcqRestarts: data[15:0] = status.acq.wrap_count;
+      RegTlmCodePhase: begin
+        data[HalfChipWidth-1:0] = status.telemetry.code_phase;
+        data[31]                = status.telemetry.valid;
       end
       default: data = '0;
     endcase

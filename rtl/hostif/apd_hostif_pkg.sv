@@ -40,6 +40,10 @@ package apd_hostif_pkg;
   localparam logic [ApbAddrWidth-1:0] RegSsGain = 12'h084;
   localparam logic [ApbAddrWidth-1:0] RegSsTiming = 12'h088;
   localparam logic [ApbAddrWidth-1:0] RegSsTransitions = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] RegTlmRatio = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] RegTlmDoppler = 12'h094;
+  localparam logic [ApbAddrWidth-1:0] RegTlmCodePhase = 12'h098;
+  localparam logic [ApbAddrWidth-1:0] RegAcqRestarts = 12'h09C;
 
   // CONFIGURATION, SHADOW SET
   localparam logic [ApbAddrWidth-1:0] RegFeIfWord = 12'h100;
@@ -97,6 +101,7 @@ package apd_hostif_pkg;
   localparam logic [ApbAddrWidth-1:0] RegSupTimeout1 = 12'h284;
   localparam logic [ApbAddrWidth-1:0] RegSupTimeout2 = 12'h288;
   localparam logic [ApbAddrWidth-1:0] RegSupDropout = 12'h28C;
+  localparam logic [ApbAddrWidth-1:0] RegSupReacq = 12'h290;
 
   // The active set reads back at the shadow address plus this offset
   localparam logic [ApbAddrWidth-1:0] ActiveOffset = 12'h400;
@@ -108,6 +113,15 @@ package apd_hostif_pkg;
   localparam int unsigned CtrlCountClear = 3;
 
   localparam int unsigned SoftResetCycles = 16;
+
+  // APPLY LIMITS
+  localparam logic [AgcLevelWidth-1:0] AgcRefMin = 16'd16;
+  localparam logic [AgcLevelWidth-1:0] AgcRefMax = 16'd1000;
+  localparam logic [3:0] AgcShiftMin = 4'd1;
+  localparam logic [CodeNcoWidth-1:0] ChipRateMin = 48'h0C49_BA5E_353F;  // 0.5 Mchip/s
+  localparam logic [CodeNcoWidth-1:0] ChipRateMax = 48'h7AE1_47AE_147B;  // 5 Mchip/s
+  localparam logic [HsymRateWidth-1:0] HsymRateMin = 32'h0010_0000;
+  localparam logic [HsymRateWidth-1:0] HsymRateMax = 32'h1000_0000;
 
   // INTERRUPT CAUSES
   localparam int unsigned IrqPnLock = 0;
@@ -137,6 +151,7 @@ package apd_hostif_pkg;
     carrier_cfg_t    carrier;
     symsync_cfg_t    symsync;
     supervisor_cfg_t supervisor;
+    reacq_cfg_t      reacq;
   } cfg_set_t;
 
   typedef struct packed {
@@ -146,11 +161,12 @@ package apd_hostif_pkg;
     dll_status_t      dll;
     carrier_status_t  carrier;
     symsync_status_t  symsync;
+    telemetry_t       telemetry;
   } status_set_t;
 
   // DESIGN-POINT RESET VALUES
-  // 216 ksym/s, 3.08 Mchip/s with a 1023-chip Gold code, IF 80 MHz, and the 60 dB-Hz settings
-  // where a unit lists several. Weak signals and the full Doppler range need the other columns.
+  // Acquisition at 48.3 dB-Hz over +-60 kHz, 216 ksym/s, 3.08 Mchip/s, 1023-chip Gold code, IF
+  // 80 MHz. Keep equal to the table in sw/gen_regs.py.
   localparam frontend_cfg_t FrontendReset = '{
       if_word: 32'h3D70_A3D7,
       agc_ref: 16'd640,
@@ -174,19 +190,19 @@ package apd_hostif_pkg;
 
   localparam acq_cfg_t AcqReset = '{
       seg_len: 7'd48,
-      dwell_len: 16'd256,
+      dwell_len: 16'd15000,
       energy_shift: 5'd0,
       input_shift: 4'd7,
-      thresh_mult: 24'd87585,
+      thresh_mult: 24'd67929,
       floor_shift: 4'd3,
       verify_a: 4'd2,
       verify_b: 4'd3,
-      holdin_misses: 8'd4,
-      bin_step: 36'd0,
-      bin_count: 6'd1,
-      code_blocks: 8'd1,
+      holdin_misses: 8'd2,
+      bin_step: 36'd378302369,
+      bin_count: 6'd13,
+      code_blocks: 10'd1,
       holdin_shift: 4'd10,
-      holdin_mult: 16'd320
+      holdin_mult: 16'd257
   };
 
   localparam dll_cfg_t DllReset = '{
@@ -201,8 +217,8 @@ package apd_hostif_pkg;
   };
 
   localparam carrier_cfg_t CarrierReset = '{
-      sweep_low: -32'sd51540,
-      sweep_high: 32'sd51540,
+      sweep_low: -32'sd773094,
+      sweep_high: 32'sd773094,
       sweep_step: 24'd916,
       pull_k1: 16'd60592,
       pull_k1_shift: 6'd9,
@@ -219,45 +235,47 @@ package apd_hostif_pkg;
       coh_ref: 16'd1109,
       agc_fast_shift: 5'd8,
       agc_slow_shift: 5'd11,
-      prelock_len: 12'd256,
-      verify_len: 16'd1024,
-      prelock_frac: 8'd77,
-      lock_frac: 8'd77,
+      prelock_len: 12'd1024,
+      verify_len: 16'd8192,
+      prelock_frac: 8'd18,
+      lock_frac: 8'd13,
       falselock_frac: 8'd64,
       skip_len: 16'd7200,
-      settle_len: 16'd2048
+      settle_len: 16'd4096
   };
 
   localparam symsync_cfg_t SymsyncReset = '{
       hsym_rate: 32'd89060442,
-      timing_kp_shift: 5'd14,
-      timing_ki_shift: 5'd24,
-      dttl_kp_shift: 5'd5,
-      dttl_ki_shift: 5'd14,
+      timing_kp_shift: 5'd15,
+      timing_ki_shift: 5'd29,
+      dttl_kp_shift: 5'd8,
+      dttl_ki_shift: 5'd23,
       dttl_window: 2'd2,
       arm_shift: 4'd4,
-      settle_len: 16'd512,
-      settle_thresh: 16'd10890,
-      scan_len: 12'd64,
-      notrans_len: 16'd512,
-      lock_shift: 4'd8,
-      lock_thresh: 16'd16,
-      ambig_len: 12'd64,
-      ambig_margin: 8'd16,
+      settle_len: 16'd16384,
+      settle_thresh: 16'd1604,
+      scan_len: 12'd1024,
+      notrans_len: 16'd16384,
+      lock_shift: 4'd10,
+      lock_thresh: 16'd3,
+      ambig_len: 12'd2560,
+      ambig_margin: 8'd175,
       amp_ref: 8'd16,
       amp_shift: 4'd3
   };
 
   localparam supervisor_cfg_t SupervisorReset = '{
       timeout_agc: 16'd64,
-      timeout_pullin: 16'd1024,
-      timeout_sweep: 16'd16384,
+      timeout_pullin: 16'd2543,
+      timeout_sweep: 16'd15259,
       timeout_cverify: 16'd256,
       timeout_ctrack: 16'd512,
       timeout_symsync: 16'd1024,
       eval_len: 16'd432,
       dropout_count: 8'd4
   };
+
+  localparam reacq_cfg_t ReacqReset = '{enable: 1'b0, window: 8'd4, timeout_reacq: 16'd1024};
 
   localparam cfg_set_t CfgReset = '{
       frontend: FrontendReset,
@@ -266,7 +284,8 @@ package apd_hostif_pkg;
       dll: DllReset,
       carrier: CarrierReset,
       symsync: SymsyncReset,
-      supervisor: SupervisorReset
+      supervisor: SupervisorReset,
+      reacq: ReacqReset
   };
 
 endpackage

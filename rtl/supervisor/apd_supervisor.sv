@@ -4,14 +4,17 @@ module apd_supervisor
 #(
     parameter int unsigned PrescaleLog2 = TimeoutPrescaleLog2  // shortened in formal runs
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  host_ctrl_t         hostif_supervisor_ctrl,
-    input  supervisor_cfg_t    hostif_supervisor_cfg,
-    input  events_t            chain_supervisor_events,
-    input  hsym_t              symsync_supervisor_hsym,
-    output sup_ctrl_t          supervisor_chain_ctrl,
-    output supervisor_status_t supervisor_hostif_status
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  host_ctrl_t                            hostif_supervisor_ctrl,
+    input  supervisor_cfg_t                       hostif_supervisor_cfg,
+    input  reacq_cfg_t                            hostif_supervisor_reacq_cfg,
+    input  events_t                               chain_supervisor_events,
+    input  hsym_t                                 symsync_supervisor_hsym,
+    input  logic               [DopplerWidth-1:0] carrier_supervisor_doppler,
+    output sup_ctrl_t                             supervisor_chain_ctrl,
+    output reacq_t                                supervisor_chain_reacq,
+    output supervisor_status_t                    supervisor_hostif_status
 );
 
   rx_state_e                    state_q;
@@ -23,6 +26,11 @@ module apd_supervisor
   logic                         dropout_q;
   logic                         timeout_q;
   logic                         notrans_q;
+  logic                         fast_q;
+  logic                         fast_d;
+  logic                         stored_q;
+  logic      [DopplerWidth-1:0] doppler_q;
+  logic                         fast_allowed;
 
   logic                         went_dropout;
   logic                         went_timeout;
@@ -34,6 +42,8 @@ module apd_supervisor
   logic      [TimeoutWidth-1:0] wait_q;
   logic      [TimeoutWidth-1:0] wait_next;
   logic      [TimeoutWidth-1:0] timeout_limit;
+  logic      [TimeoutWidth-1:0] verify_limit;
+  logic      [TimeoutWidth-1:0] sweep_limit;
   logic                         prescale_wrap;
 
   logic                         watch_pn;
@@ -97,11 +107,17 @@ module apd_supervisor
   assign ambiguity_lost = watch_symbol & ~events.ambiguity_resolved;
 
   // TIMEOUTS
+  // A fast pass has its own shorter limit in the two states that replace the search and the sweep.
+  assign verify_limit = fast_q ? hostif_supervisor_reacq_cfg.timeout_reacq : '0;
+  assign sweep_limit  = fast_q ? hostif_supervisor_reacq_cfg.timeout_reacq
+                               : hostif_supervisor_cfg.timeout_sweep;
+
   always_comb begin
     unique case (state_q)
       RxAgcSettle:     timeout_limit = hostif_supervisor_cfg.timeout_agc;
+      RxPnVerify:      timeout_limit = verify_limit;
       RxCodePullin:    timeout_limit = hostif_supervisor_cfg.timeout_pullin;
-      RxCarrierSweep:  timeout_limit = hostif_supervisor_cfg.timeout_sweep;
+      RxCarrierSweep:  timeout_limit = sweep_limit;
       RxCarrierVerify: timeout_limit = hostif_supervisor_cfg.timeout_cverify;
       RxCarrierTrack:  timeout_limit = hostif_supervisor_cfg.timeout_ctrack;
       RxSymbolSync:    timeout_limit = hostif_supervisor_cfg.timeout_symsync;
@@ -130,7 +146,7 @@ module apd_supervisor
 
   // A timeout goes back to the earliest state whose own lock is missing.
   always_comb begin
-    if ((state_q >= RxCodePullin) & ~events.pn_lock) begin
+    if ((state_q == RxPnVerify) | ((state_q >= RxCodePullin) & ~events.pn_lock)) begin
       timeout_target = RxPnSearch;
     end else if ((state_q >= RxCarrierTrack) & ~events.carrier_lock) begin
       timeout_target = RxCarrierSweep;
@@ -138,6 +154,24 @@ module apd_supervisor
       timeout_target = RxCarrierSweep;
     end else begin
       timeout_target = state_q;
+    end
+  end
+
+  // FAST REACQUISITION
+  // The stored Doppler comes from the last half-symbol with both locks in a full pass, and a fresh
+  // search forgets it.
+  assign fast_allowed = hostif_supervisor_reacq_cfg.enable & stored_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q  <= 1'b0;
+      doppler_q <= '0;
+    end else if ((state_q == RxIdle) | (state_q == RxPnSearch)) begin
+      stored_q <= 1'b0;
+    end else if (symsync_supervisor_hsym.valid & (state_q >= RxCarrierTrack) & ~fast_q
+                 & events.pn_lock & events.carrier_lock) begin
+      stored_q  <= 1'b1;
+      doppler_q <= carrier_supervisor_doppler;
     end
   end
 
@@ -172,6 +206,9 @@ module apd_supervisor
             state_d = RxCodePullin;
           end else if (events.acq_verify_fail) begin
             state_d = RxPnSearch;
+          end else if (timed_out) begin
+            state_d      = timeout_target;
+            went_timeout = 1'b1;
           end
         end
 
@@ -219,7 +256,7 @@ module apd_supervisor
 
         RxCarrierTrack: begin
           if (pn_lost) begin
-            state_d      = RxPnSearch;
+            state_d      = fast_allowed ? RxPnVerify : RxPnSearch;
             went_dropout = 1'b1;
           end else if (carrier_lost) begin
             state_d      = RxCarrierSweep;
@@ -234,7 +271,7 @@ module apd_supervisor
 
         RxSymbolSync: begin
           if (pn_lost) begin
-            state_d      = RxPnSearch;
+            state_d      = fast_allowed ? RxPnVerify : RxPnSearch;
             went_dropout = 1'b1;
           end else if (carrier_lost) begin
             state_d      = RxCarrierSweep;
@@ -249,7 +286,7 @@ module apd_supervisor
 
         RxDataValid: begin
           if (pn_lost) begin
-            state_d      = RxPnSearch;
+            state_d      = fast_allowed ? RxPnVerify : RxPnSearch;
             went_dropout = 1'b1;
           end else if (carrier_lost) begin
             state_d      = RxCarrierSweep;
@@ -262,6 +299,17 @@ module apd_supervisor
 
         default: state_d = RxIdle;
       endcase
+    end
+  end
+
+  // The fast flag is set by a dropout out of tracking and survives only forward steps up to
+  // CARRIER_VERIFY, so every failure or timeout falls back to the full sequence.
+  always_comb begin
+    fast_d = 1'b0;
+    if (went_dropout & (state_q >= RxCarrierTrack)) begin
+      fast_d = fast_allowed & ((state_d == RxPnVerify) | (state_d == RxCarrierSweep));
+    end else if (fast_q & ~went_timeout) begin
+      fast_d = (state_d == rx_state_e'(state_q + 1'b1)) & (state_d <= RxCarrierVerify);
     end
   end
 
@@ -293,6 +341,14 @@ module apd_supervisor
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_q <= 1'b0;
+    end else if (advance) begin
+      fast_q <= fast_d;
+    end
+  end
+
   // NO-TRANSITION FLAG
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,12 +361,15 @@ module apd_supervisor
   end
 
   // OUTPUTS
-  // Fast reacquisition is not built yet, so every pass runs the full sequence.
   always_comb begin
     supervisor_chain_ctrl.state           = state_q;
     supervisor_chain_ctrl.entry           = entry_q;
     supervisor_chain_ctrl.dttl_restart    = dttl_restart_q;
-    supervisor_chain_ctrl.fast_reacq      = 1'b0;
+    supervisor_chain_ctrl.fast_reacq      = fast_q;
+
+    supervisor_chain_reacq.coast          = fast_q & (state_q == RxPnVerify);
+    supervisor_chain_reacq.window         = hostif_supervisor_reacq_cfg.window;
+    supervisor_chain_reacq.doppler        = doppler_q;
 
     supervisor_hostif_status.state        = state_q;
     supervisor_hostif_status.dropout      = dropout_q;

@@ -1,2 +1,4 @@
 rtl/supervisor/apd_supervisor_dropout.sv
 rtl/supervisor/apd_supervisor.sv
+rtl/supervisor/apd_supervisor_log2.sv
+rtl/supervisor/apd_supervisor_telemetry.sv

@@ -176,6 +176,22 @@ enum apd_rx_state {
 #define APD_SS_TRANSITIONS_ODD_MASK             0x0FFF0000u
 #define APD_SS_TRANSITIONS_MID_PARITY_SHIFT     31
 #define APD_SS_TRANSITIONS_MID_PARITY_MASK      0x80000000u
+#define APD_TLM_RATIO                           0x090u
+#define APD_TLM_RATIO_CN0_SHIFT                 0
+#define APD_TLM_RATIO_CN0_MASK                  0x0000FFFFu
+#define APD_TLM_RATIO_ESN0_SHIFT                16
+#define APD_TLM_RATIO_ESN0_MASK                 0xFFFF0000u
+#define APD_TLM_DOPPLER                         0x094u
+#define APD_TLM_DOPPLER_VALUE_SHIFT             0
+#define APD_TLM_DOPPLER_VALUE_MASK              0xFFFFFFFFu
+#define APD_TLM_CODE_PHASE                      0x098u
+#define APD_TLM_CODE_PHASE_PHASE_SHIFT          0
+#define APD_TLM_CODE_PHASE_PHASE_MASK           0x001FFFFFu
+#define APD_TLM_CODE_PHASE_VALID_SHIFT          31
+#define APD_TLM_CODE_PHASE_VALID_MASK           0x80000000u
+#define APD_ACQ_RESTARTS                        0x09Cu
+#define APD_ACQ_RESTARTS_COUNT_SHIFT            0
+#define APD_ACQ_RESTARTS_COUNT_MASK             0x0000FFFFu
 
 /* CONFIGURATION, SHADOW SET (active set at + APD_ACTIVE_OFFSET) */
 #define APD_FE_IF_WORD                          0x100u
@@ -259,7 +275,7 @@ enum apd_rx_state {
 #define APD_CG_PERIOD_PERIOD_SHIFT              0
 #define APD_CG_PERIOD_PERIOD_MASK               0x000FFFFFu
 #define APD_ACQ_SEGMENT                         0x180u
-#define APD_ACQ_SEGMENT_RESET                   0x01000030u
+#define APD_ACQ_SEGMENT_RESET                   0x3A980030u
 #define APD_ACQ_SEGMENT_WRITABLE                0xFFFF007Fu
 #define APD_ACQ_SEGMENT_STRUCTURAL              0xFFFF007Fu
 #define APD_ACQ_SEGMENT_SEG_LEN_SHIFT           0
@@ -267,7 +283,7 @@ enum apd_rx_state {
 #define APD_ACQ_SEGMENT_DWELL_LEN_SHIFT         16
 #define APD_ACQ_SEGMENT_DWELL_LEN_MASK          0xFFFF0000u
 #define APD_ACQ_VERIFY                          0x184u
-#define APD_ACQ_VERIFY_RESET                    0x00040032u
+#define APD_ACQ_VERIFY_RESET                    0x00020032u
 #define APD_ACQ_VERIFY_WRITABLE                 0x00FF00FFu
 #define APD_ACQ_VERIFY_STRUCTURAL               0x000000FFu
 #define APD_ACQ_VERIFY_VERIFY_A_SHIFT           0
@@ -287,13 +303,13 @@ enum apd_rx_state {
 #define APD_ACQ_SHIFT_FLOOR_SHIFT_SHIFT         16
 #define APD_ACQ_SHIFT_FLOOR_SHIFT_MASK          0x000F0000u
 #define APD_ACQ_THRESH_MULT                     0x18Cu
-#define APD_ACQ_THRESH_MULT_RESET               0x00015621u
+#define APD_ACQ_THRESH_MULT_RESET               0x00010959u
 #define APD_ACQ_THRESH_MULT_WRITABLE            0x00FFFFFFu
 #define APD_ACQ_THRESH_MULT_STRUCTURAL          0x00000000u
 #define APD_ACQ_THRESH_MULT_THRESH_MULT_SHIFT   0
 #define APD_ACQ_THRESH_MULT_THRESH_MULT_MASK    0x00FFFFFFu
 #define APD_ACQ_BIN_STEP_LO                     0x190u
-#define APD_ACQ_BIN_STEP_LO_RESET               0x00000000u
+#define APD_ACQ_BIN_STEP_LO_RESET               0x168C6FA1u
 #define APD_ACQ_BIN_STEP_LO_WRITABLE            0xFFFFFFFFu
 #define APD_ACQ_BIN_STEP_LO_STRUCTURAL          0x00000000u
 #define APD_ACQ_BIN_STEP_LO_BIN_STEP_LO_SHIFT   0
@@ -305,15 +321,15 @@ enum apd_rx_state {
 #define APD_ACQ_BIN_STEP_HI_BIN_STEP_HI_SHIFT   0
 #define APD_ACQ_BIN_STEP_HI_BIN_STEP_HI_MASK    0x0000000Fu
 #define APD_ACQ_BINS                            0x198u
-#define APD_ACQ_BINS_RESET                      0x00000101u
-#define APD_ACQ_BINS_WRITABLE                   0x0000FF3Fu
-#define APD_ACQ_BINS_STRUCTURAL                 0x0000FF00u
+#define APD_ACQ_BINS_RESET                      0x0000010Du
+#define APD_ACQ_BINS_WRITABLE                   0x0003FF3Fu
+#define APD_ACQ_BINS_STRUCTURAL                 0x0003FF00u
 #define APD_ACQ_BINS_BIN_COUNT_SHIFT            0
 #define APD_ACQ_BINS_BIN_COUNT_MASK             0x0000003Fu
 #define APD_ACQ_BINS_CODE_BLOCKS_SHIFT          8
-#define APD_ACQ_BINS_CODE_BLOCKS_MASK           0x0000FF00u
+#define APD_ACQ_BINS_CODE_BLOCKS_MASK           0x0003FF00u
 #define APD_ACQ_HOLDIN                          0x19Cu
-#define APD_ACQ_HOLDIN_RESET                    0x000A0140u
+#define APD_ACQ_HOLDIN_RESET                    0x000A0101u
 #define APD_ACQ_HOLDIN_WRITABLE                 0x000FFFFFu
 #define APD_ACQ_HOLDIN_STRUCTURAL               0x00000000u
 #define APD_ACQ_HOLDIN_HOLDIN_MULT_SHIFT        0
@@ -353,13 +369,13 @@ enum apd_rx_state {
 #define APD_DLL_CORR_SHIFT_CORR_SHIFT_SHIFT     0
 #define APD_DLL_CORR_SHIFT_CORR_SHIFT_MASK      0x0000000Fu
 #define APD_CR_SWEEP_LOW                        0x200u
-#define APD_CR_SWEEP_LOW_RESET                  0xFFFF36ACu
+#define APD_CR_SWEEP_LOW_RESET                  0xFFF4341Au
 #define APD_CR_SWEEP_LOW_WRITABLE               0xFFFFFFFFu
 #define APD_CR_SWEEP_LOW_STRUCTURAL             0x00000000u
 #define APD_CR_SWEEP_LOW_SWEEP_LOW_SHIFT        0
 #define APD_CR_SWEEP_LOW_SWEEP_LOW_MASK         0xFFFFFFFFu
 #define APD_CR_SWEEP_HIGH                       0x204u
-#define APD_CR_SWEEP_HIGH_RESET                 0x0000C954u
+#define APD_CR_SWEEP_HIGH_RESET                 0x000BCBE6u
 #define APD_CR_SWEEP_HIGH_WRITABLE              0xFFFFFFFFu
 #define APD_CR_SWEEP_HIGH_STRUCTURAL            0x00000000u
 #define APD_CR_SWEEP_HIGH_SWEEP_HIGH_SHIFT      0
@@ -429,7 +445,7 @@ enum apd_rx_state {
 #define APD_CR_COHERENT_AGC_SLOW_SHIFT_SHIFT    24
 #define APD_CR_COHERENT_AGC_SLOW_SHIFT_MASK     0x1F000000u
 #define APD_CR_LOCK_LEN                         0x228u
-#define APD_CR_LOCK_LEN_RESET                   0x04000100u
+#define APD_CR_LOCK_LEN_RESET                   0x20000400u
 #define APD_CR_LOCK_LEN_WRITABLE                0xFFFF0FFFu
 #define APD_CR_LOCK_LEN_STRUCTURAL              0x00000000u
 #define APD_CR_LOCK_LEN_PRELOCK_LEN_SHIFT       0
@@ -437,7 +453,7 @@ enum apd_rx_state {
 #define APD_CR_LOCK_LEN_VERIFY_LEN_SHIFT        16
 #define APD_CR_LOCK_LEN_VERIFY_LEN_MASK         0xFFFF0000u
 #define APD_CR_LOCK_FRAC                        0x22Cu
-#define APD_CR_LOCK_FRAC_RESET                  0x00404D4Du
+#define APD_CR_LOCK_FRAC_RESET                  0x00400D12u
 #define APD_CR_LOCK_FRAC_WRITABLE               0x00FFFFFFu
 #define APD_CR_LOCK_FRAC_STRUCTURAL             0x00000000u
 #define APD_CR_LOCK_FRAC_PRELOCK_FRAC_SHIFT     0
@@ -447,7 +463,7 @@ enum apd_rx_state {
 #define APD_CR_LOCK_FRAC_FALSELOCK_FRAC_SHIFT   16
 #define APD_CR_LOCK_FRAC_FALSELOCK_FRAC_MASK    0x00FF0000u
 #define APD_CR_SETTLE                           0x230u
-#define APD_CR_SETTLE_RESET                     0x1C200800u
+#define APD_CR_SETTLE_RESET                     0x1C201000u
 #define APD_CR_SETTLE_WRITABLE                  0xFFFFFFFFu
 #define APD_CR_SETTLE_STRUCTURAL                0x00000000u
 #define APD_CR_SETTLE_SETTLE_LEN_SHIFT          0
@@ -461,7 +477,7 @@ enum apd_rx_state {
 #define APD_SS_HSYM_RATE_HSYM_RATE_SHIFT        0
 #define APD_SS_HSYM_RATE_HSYM_RATE_MASK         0xFFFFFFFFu
 #define APD_SS_LOOP_GAIN                        0x244u
-#define APD_SS_LOOP_GAIN_RESET                  0x0E05180Eu
+#define APD_SS_LOOP_GAIN_RESET                  0x17081D0Fu
 #define APD_SS_LOOP_GAIN_WRITABLE               0x1F1F1F1Fu
 #define APD_SS_LOOP_GAIN_STRUCTURAL             0x00000000u
 #define APD_SS_LOOP_GAIN_TIMING_KP_SHIFT_SHIFT  0
@@ -481,7 +497,7 @@ enum apd_rx_state {
 #define APD_SS_DTTL_ARM_SHIFT_SHIFT             8
 #define APD_SS_DTTL_ARM_SHIFT_MASK              0x00000F00u
 #define APD_SS_SETTLE                           0x24Cu
-#define APD_SS_SETTLE_RESET                     0x2A8A0200u
+#define APD_SS_SETTLE_RESET                     0x06444000u
 #define APD_SS_SETTLE_WRITABLE                  0xFFFFFFFFu
 #define APD_SS_SETTLE_STRUCTURAL                0x00000000u
 #define APD_SS_SETTLE_SETTLE_LEN_SHIFT          0
@@ -489,7 +505,7 @@ enum apd_rx_state {
 #define APD_SS_SETTLE_SETTLE_THRESH_SHIFT       16
 #define APD_SS_SETTLE_SETTLE_THRESH_MASK        0xFFFF0000u
 #define APD_SS_SCAN                             0x250u
-#define APD_SS_SCAN_RESET                       0x02000040u
+#define APD_SS_SCAN_RESET                       0x40000400u
 #define APD_SS_SCAN_WRITABLE                    0xFFFF0FFFu
 #define APD_SS_SCAN_STRUCTURAL                  0x00000000u
 #define APD_SS_SCAN_SCAN_LEN_SHIFT              0
@@ -497,7 +513,7 @@ enum apd_rx_state {
 #define APD_SS_SCAN_NOTRANS_LEN_SHIFT           16
 #define APD_SS_SCAN_NOTRANS_LEN_MASK            0xFFFF0000u
 #define APD_SS_LOCK                             0x254u
-#define APD_SS_LOCK_RESET                       0x00080010u
+#define APD_SS_LOCK_RESET                       0x000A0003u
 #define APD_SS_LOCK_WRITABLE                    0x000FFFFFu
 #define APD_SS_LOCK_STRUCTURAL                  0x00000000u
 #define APD_SS_LOCK_LOCK_THRESH_SHIFT           0
@@ -505,7 +521,7 @@ enum apd_rx_state {
 #define APD_SS_LOCK_LOCK_SHIFT_SHIFT            16
 #define APD_SS_LOCK_LOCK_SHIFT_MASK             0x000F0000u
 #define APD_SS_AMBIGUITY                        0x258u
-#define APD_SS_AMBIGUITY_RESET                  0x00100040u
+#define APD_SS_AMBIGUITY_RESET                  0x00AF0A00u
 #define APD_SS_AMBIGUITY_WRITABLE               0x00FF0FFFu
 #define APD_SS_AMBIGUITY_STRUCTURAL             0x00000000u
 #define APD_SS_AMBIGUITY_AMBIG_LEN_SHIFT        0
@@ -521,7 +537,7 @@ enum apd_rx_state {
 #define APD_SS_AMPLITUDE_AMP_SHIFT_SHIFT        8
 #define APD_SS_AMPLITUDE_AMP_SHIFT_MASK         0x00000F00u
 #define APD_SUP_TIMEOUT0                        0x280u
-#define APD_SUP_TIMEOUT0_RESET                  0x04000040u
+#define APD_SUP_TIMEOUT0_RESET                  0x09EF0040u
 #define APD_SUP_TIMEOUT0_WRITABLE               0xFFFFFFFFu
 #define APD_SUP_TIMEOUT0_STRUCTURAL             0x00000000u
 #define APD_SUP_TIMEOUT0_TIMEOUT_AGC_SHIFT      0
@@ -529,7 +545,7 @@ enum apd_rx_state {
 #define APD_SUP_TIMEOUT0_TIMEOUT_PULLIN_SHIFT   16
 #define APD_SUP_TIMEOUT0_TIMEOUT_PULLIN_MASK    0xFFFF0000u
 #define APD_SUP_TIMEOUT1                        0x284u
-#define APD_SUP_TIMEOUT1_RESET                  0x01004000u
+#define APD_SUP_TIMEOUT1_RESET                  0x01003B9Bu
 #define APD_SUP_TIMEOUT1_WRITABLE               0xFFFFFFFFu
 #define APD_SUP_TIMEOUT1_STRUCTURAL             0x00000000u
 #define APD_SUP_TIMEOUT1_TIMEOUT_SWEEP_SHIFT    0
@@ -552,6 +568,28 @@ enum apd_rx_state {
 #define APD_SUP_DROPOUT_EVAL_LEN_MASK           0x0000FFFFu
 #define APD_SUP_DROPOUT_DROPOUT_COUNT_SHIFT     16
 #define APD_SUP_DROPOUT_DROPOUT_COUNT_MASK      0x00FF0000u
+#define APD_SUP_REACQ                           0x290u
+#define APD_SUP_REACQ_RESET                     0x04000400u
+#define APD_SUP_REACQ_WRITABLE                  0xFFFFFF01u
+#define APD_SUP_REACQ_STRUCTURAL                0x00000000u
+#define APD_SUP_REACQ_REACQ_ENABLE_SHIFT        0
+#define APD_SUP_REACQ_REACQ_ENABLE_MASK         0x00000001u
+#define APD_SUP_REACQ_REACQ_WINDOW_SHIFT        8
+#define APD_SUP_REACQ_REACQ_WINDOW_MASK         0x0000FF00u
+#define APD_SUP_REACQ_TIMEOUT_REACQ_SHIFT       16
+#define APD_SUP_REACQ_TIMEOUT_REACQ_MASK        0xFFFF0000u
+
+/* APPLY LIMITS (also refused: sweep_low >= sweep_high, signed) */
+#define APD_LIMIT_AGC_REF_MIN                   0x10ull
+#define APD_LIMIT_AGC_REF_MAX                   0x3E8ull
+#define APD_LIMIT_AGC_SHIFT_MIN                 0x1ull
+#define APD_LIMIT_AGC_SHIFT_MAX                 0xFull
+#define APD_LIMIT_CHIP_RATE_MIN                 0xC49BA5E353Full
+#define APD_LIMIT_CHIP_RATE_MAX                 0x7AE147AE147Bull
+#define APD_LIMIT_HSYM_RATE_MIN                 0x100000ull
+#define APD_LIMIT_HSYM_RATE_MAX                 0x10000000ull
+#define APD_LIMIT_SWEEP_STEP_MIN                0x1ull
+#define APD_LIMIT_SWEEP_STEP_MAX                0xFFFFFFull
 
 /* Every configuration register, for loops over the map */
 #define APD_CONFIG_REGISTERS(X) \
@@ -604,6 +642,7 @@ enum apd_rx_state {
   X(APD_SUP_TIMEOUT1) \
   X(APD_SUP_TIMEOUT2) \
   X(APD_SUP_DROPOUT) \
+  X(APD_SUP_REACQ) \
 
 /* Every configuration field as (register, unit, field, shift, width) */
 #define APD_CONFIG_FIELDS(X) \
@@ -635,7 +674,7 @@ enum apd_rx_state {
   X(APD_ACQ_BIN_STEP_LO, acq, bin_step_lo, 0, 32) \
   X(APD_ACQ_BIN_STEP_HI, acq, bin_step_hi, 0, 4) \
   X(APD_ACQ_BINS, acq, bin_count, 0, 6) \
-  X(APD_ACQ_BINS, acq, code_blocks, 8, 8) \
+  X(APD_ACQ_BINS, acq, code_blocks, 8, 10) \
   X(APD_ACQ_HOLDIN, acq, holdin_mult, 0, 16) \
   X(APD_ACQ_HOLDIN, acq, holdin_shift, 16, 4) \
   X(APD_DLL_GAIN, dll, pull_kp_shift, 0, 5) \
@@ -696,6 +735,9 @@ enum apd_rx_state {
   X(APD_SUP_TIMEOUT2, supervisor, timeout_symsync, 16, 16) \
   X(APD_SUP_DROPOUT, supervisor, eval_len, 0, 16) \
   X(APD_SUP_DROPOUT, supervisor, dropout_count, 16, 8) \
+  X(APD_SUP_REACQ, supervisor, reacq_enable, 0, 1) \
+  X(APD_SUP_REACQ, supervisor, reacq_window, 8, 8) \
+  X(APD_SUP_REACQ, supervisor, timeout_reacq, 16, 16) \
 
 /* Every status snapshot register */
 #define APD_STATUS_REGISTERS(X) \
@@ -719,5 +761,9 @@ enum apd_rx_state {
   X(APD_SS_GAIN) \
   X(APD_SS_TIMING) \
   X(APD_SS_TRANSITIONS) \
+  X(APD_TLM_RATIO) \
+  X(APD_TLM_DOPPLER) \
+  X(APD_TLM_CODE_PHASE) \
+  X(APD_ACQ_RESTARTS) \
 
 #endif

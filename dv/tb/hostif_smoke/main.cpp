@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -113,12 +115,14 @@ const Layout kFrontendStatus{{"vga_gain", 8}, {"level", 16}, {"digital_gain", 16
 const Layout kCodegenStatus{{"code_chip", 20}, {"rate_offset", 36}};
 const Layout kAcqStatus{{"peak_index", 12}, {"peak_energy", 32}, {"noise_floor", 32},
                         {"threshold", 32},  {"cross_count", 13}, {"dwell_count", 16},
-                        {"detect_count", 16}, {"bin", 6}};
+                        {"detect_count", 16}, {"bin", 6}, {"wrap_count", 16}};
 const Layout kDllStatus{{"discriminator", 16}, {"integrator", 36}};
 const Layout kCarrierStatus{{"doppler", 32}, {"lock_metric", 16}, {"arm_gain", 16},
                             {"falselock_count", 8}};
 const Layout kSymsyncStatus{{"gain", 16},       {"lock_metric", 16}, {"timing_error", 16},
                             {"count_even", 12}, {"count_odd", 12},   {"mid_parity", 1}};
+const Layout kTelemetry{{"valid", 1}, {"cn0", 16}, {"esn0", 16}, {"doppler", 32}, {"code_phase", 21}};
+const Layout kReacqCfg{{"enable", 1}, {"window", 8}, {"timeout_reacq", 16}};
 const Layout kSupervisorCfg{{"timeout_agc", 16},     {"timeout_pullin", 16}, {"timeout_sweep", 16},
                             {"timeout_cverify", 16}, {"timeout_ctrack", 16}, {"timeout_symsync", 16},
                             {"eval_len", 16},        {"dropout_count", 8}};
@@ -131,7 +135,7 @@ const Layout kCodegenCfg{{"chip_rate", 48}, {"lfsr1_taps", 20}, {"lfsr1_init", 2
 const Layout kAcqCfg{{"seg_len", 7},       {"dwell_len", 16},  {"energy_shift", 5},
                      {"input_shift", 4},   {"thresh_mult", 24}, {"floor_shift", 4},
                      {"verify_a", 4},      {"verify_b", 4},    {"holdin_misses", 8},
-                     {"bin_step", 36},     {"bin_count", 6},   {"code_blocks", 8},
+                     {"bin_step", 36},     {"bin_count", 6},   {"code_blocks", 10},
                      {"holdin_shift", 4},  {"holdin_mult", 16}};
 const Layout kDllCfg{{"pull_kp_shift", 5}, {"pull_ki_shift", 5}, {"track_kp_shift", 5},
                      {"track_ki_shift", 5}, {"settle_len", 8},   {"settle_thresh", 16},
@@ -379,6 +383,37 @@ uint32_t strobe_mask(uint8_t strobe) {
   return mask;
 }
 
+size_t config_index(uint32_t address) {
+  size_t index = 0;
+  while (kConfig[index].address != address) ++index;
+  return index;
+}
+
+uint64_t draw_between(apd::Rng& rng, uint64_t low, uint64_t high) {
+  return low + rng.next() % (high - low + 1);
+}
+
+// Replaces the fields with apply limits by random values inside the limits
+void make_legal(std::vector<uint32_t>& values, apd::Rng& rng) {
+  uint32_t& agc = values[config_index(APD_FE_AGC)];
+  agc = (agc & ~(APD_FE_AGC_AGC_REF_MASK | APD_FE_AGC_AGC_SHIFT_MASK)) |
+        APD_SET(APD_FE_AGC_AGC_REF, draw_between(rng, APD_LIMIT_AGC_REF_MIN, APD_LIMIT_AGC_REF_MAX)) |
+        APD_SET(APD_FE_AGC_AGC_SHIFT, draw_between(rng, APD_LIMIT_AGC_SHIFT_MIN, APD_LIMIT_AGC_SHIFT_MAX));
+  const uint64_t chip_rate = draw_between(rng, APD_LIMIT_CHIP_RATE_MIN, APD_LIMIT_CHIP_RATE_MAX);
+  values[config_index(APD_CG_CHIP_RATE_LO)] = static_cast<uint32_t>(chip_rate);
+  values[config_index(APD_CG_CHIP_RATE_HI)] = static_cast<uint32_t>(chip_rate >> 32);
+  values[config_index(APD_SS_HSYM_RATE)] =
+      static_cast<uint32_t>(draw_between(rng, APD_LIMIT_HSYM_RATE_MIN, APD_LIMIT_HSYM_RATE_MAX));
+  values[config_index(APD_CR_SWEEP_STEP)] =
+      static_cast<uint32_t>(draw_between(rng, APD_LIMIT_SWEEP_STEP_MIN, APD_LIMIT_SWEEP_STEP_MAX));
+  const int32_t low = static_cast<int32_t>(rng.next());
+  const int32_t high = static_cast<int32_t>(rng.next());
+  values[config_index(APD_CR_SWEEP_LOW)] = static_cast<uint32_t>(std::min(low, high));
+  values[config_index(APD_CR_SWEEP_HIGH)] =
+      static_cast<uint32_t>(low == high ? low + 1 : std::max(low, high));
+  if (low == high && low == INT32_MAX) values[config_index(APD_CR_SWEEP_LOW)] = INT32_MAX - 1;
+}
+
 // TESTS
 void test_reset_values(Bench& bench) {
   bool error = false;
@@ -408,6 +443,28 @@ void test_reset_values(Bench& bench) {
   CHECK_EQ(cfg.get(kSupervisorCfg.lsb("timeout_sweep"), 16),
            APD_GET(APD_SUP_TIMEOUT1_RESET, APD_SUP_TIMEOUT1_TIMEOUT_SWEEP), "timeout_sweep at the port");
   CHECK_EQ(bench.dut().hostif_supervisor_ctrl, 0u, "enable low after reset");
+
+  // The reset set is the acquisition design point: 80 MHz IF, 3.08 Mchip/s, 216 ksym/s and a sweep
+  // across +-60 kHz at the carrier NCO
+  const double clock = 1e9 / 3.0;
+  const double baseband = clock / 16.0;
+  auto reset_of = [](uint32_t address) { return kConfig[config_index(address)].reset; };
+  const double if_hz = reset_of(APD_FE_IF_WORD) * clock / 4294967296.0;
+  const double chip_rate = (static_cast<double>(reset_of(APD_CG_CHIP_RATE_HI)) * 4294967296.0 +
+                            reset_of(APD_CG_CHIP_RATE_LO)) *
+                           baseband / 2.0 / 281474976710656.0;
+  const double symbol_rate = reset_of(APD_SS_HSYM_RATE) * baseband / 2.0 / 4294967296.0;
+  const double sweep_low = static_cast<int32_t>(reset_of(APD_CR_SWEEP_LOW)) * clock / 4294967296.0;
+  const double sweep_high = static_cast<int32_t>(reset_of(APD_CR_SWEEP_HIGH)) * clock / 4294967296.0;
+  CHECK(std::fabs(if_hz - 80e6) < 0.1, "IF word at reset gives %.3f Hz", if_hz);
+  CHECK(std::fabs(chip_rate - 3.08e6) < 0.01, "chip rate at reset %.4f chip/s", chip_rate);
+  CHECK(std::fabs(symbol_rate - 216e3) < 0.01, "symbol rate at reset %.4f sym/s", symbol_rate);
+  CHECK(std::fabs(sweep_low + 60e3) < 1.0 && std::fabs(sweep_high - 60e3) < 1.0,
+        "sweep at reset %.1f to %.1f Hz", sweep_low, sweep_high);
+  CHECK_EQ(APD_GET(reset_of(APD_CG_PERIOD), APD_CG_PERIOD_PERIOD), 1023u, "1023-chip code at reset");
+  CHECK_EQ(APD_GET(reset_of(APD_CG_CODE), APD_CG_CODE_GOLD), 1u, "Gold code at reset");
+  CHECK_EQ(APD_GET(reset_of(APD_SUP_REACQ), APD_SUP_REACQ_REACQ_ENABLE), 0u,
+           "fast reacquisition off at reset");
 }
 
 // Every register field against its struct field at the configuration ports
@@ -420,6 +477,8 @@ int check_config_ports(Bench& bench, const std::vector<uint32_t>& active, const 
   const Bits carrier = read_wide(dut.hostif_carrier_cfg, kCarrierCfg.width());
   const Bits symsync = read_wide(dut.hostif_symsync_cfg, kSymsyncCfg.width());
   const Bits supervisor = read_wide(dut.hostif_supervisor_cfg, kSupervisorCfg.width());
+  Bits reacq(kReacqCfg.width());
+  reacq.set(0, kReacqCfg.width(), dut.hostif_supervisor_reacq_cfg);
   int wrong = 0;
   for (const auto& field : kConfigFields) {
     size_t index = 0;
@@ -432,7 +491,11 @@ int check_config_ports(Bench& bench, const std::vector<uint32_t>& active, const 
       offset = name.substr(name.size() - 3) == "_hi" ? 32 : 0;
       name = name.substr(0, name.size() - 3);
     }
-    const std::string unit = field.unit;
+    std::string unit = field.unit;
+    if (name == "reacq_enable" || name == "reacq_window" || name == "timeout_reacq") {
+      unit = "reacq";
+      if (name != "timeout_reacq") name = name.substr(6);
+    }
     const Bits* bits = nullptr;
     const Layout* layout = nullptr;
     if (unit == "frontend") bits = &frontend, layout = &kFrontendCfg;
@@ -442,6 +505,7 @@ int check_config_ports(Bench& bench, const std::vector<uint32_t>& active, const 
     if (unit == "carrier") bits = &carrier, layout = &kCarrierCfg;
     if (unit == "symsync") bits = &symsync, layout = &kSymsyncCfg;
     if (unit == "supervisor") bits = &supervisor, layout = &kSupervisorCfg;
+    if (unit == "reacq") bits = &reacq, layout = &kReacqCfg;
     if (!layout) {
       apd::Report::get().fail("%s: unknown unit %s", what, field.unit);
       ++wrong;
@@ -463,10 +527,11 @@ void test_config_ports(Bench& bench) {
 
   // Random values in all fields, so a field wired to another one shows up
   for (int round = 0; round < 4; ++round) {
-    for (size_t index = 0; index < std::size(kConfig); ++index) {
+    for (size_t index = 0; index < std::size(kConfig); ++index)
       active[index] = static_cast<uint32_t>(rng.next()) & kConfig[index].writable;
+    make_legal(active, rng);
+    for (size_t index = 0; index < std::size(kConfig); ++index)
       bench.write(kConfig[index].address, active[index]);
-    }
     bench.write(APD_APPLY, 1);
     bench.step();
     CHECK(check_config_ports(bench, active, "random apply") == 0, "random apply %d at the ports",
@@ -556,10 +621,11 @@ void test_apply(Bench& bench) {
 
   // An apply in IDLE takes everything
   bench.state = kStateIdle;
-  for (size_t index = 0; index < std::size(kConfig); ++index) {
+  for (size_t index = 0; index < std::size(kConfig); ++index)
     shadow[index] = static_cast<uint32_t>(rng.next()) & kConfig[index].writable;
+  make_legal(shadow, rng);
+  for (size_t index = 0; index < std::size(kConfig); ++index)
     bench.write(kConfig[index].address, shadow[index]);
-  }
   apply_expect(bench, true, shadow, active, "apply in IDLE");
   active = shadow;
 
@@ -601,12 +667,135 @@ void test_apply(Bench& bench) {
 
   // Back in IDLE the structural change goes through
   bench.state = kStateIdle;
-  for (size_t index = 0; index < std::size(kConfig); ++index) {
-    if (kConfig[index].structural == 0) continue;
-    shadow[index] ^= kConfig[index].structural;
-    bench.write(kConfig[index].address, shadow[index]);
-  }
+  const std::vector<uint32_t> before = shadow;
+  for (size_t index = 0; index < std::size(kConfig); ++index)
+    if (kConfig[index].structural != 0) shadow[index] ^= kConfig[index].structural;
+  std::vector<uint32_t> legal = shadow;
+  make_legal(legal, rng);
+  for (uint32_t address : {APD_CG_CHIP_RATE_LO, APD_CG_CHIP_RATE_HI, APD_SS_HSYM_RATE})
+    shadow[config_index(address)] = legal[config_index(address)];
+  for (size_t index = 0; index < std::size(kConfig); ++index)
+    if (shadow[index] != before[index]) bench.write(kConfig[index].address, shadow[index]);
   apply_expect(bench, true, shadow, active, "structural apply in IDLE");
+}
+
+// Run-time fields are taken in every state, in mid-dwell as much as anywhere, and reach the
+// configuration ports in the cycle after the apply.
+void test_apply_runtime(Bench& bench) {
+  auto& rng = bench.rng();
+  std::vector<uint32_t> active;
+  for (const auto& reg : kConfig) active.push_back(reg.reset);
+  for (int state = 0; state <= kStateDataValid; ++state) {
+    bench.state = state;
+    bench.run(3);
+    for (size_t index = 0; index < std::size(kConfig); ++index) {
+      const uint32_t runtime = kConfig[index].writable & ~kConfig[index].structural;
+      if (runtime == 0) continue;
+      active[index] = (active[index] & ~runtime) | (static_cast<uint32_t>(rng.next()) & runtime);
+    }
+    std::vector<uint32_t> legal = active;
+    make_legal(legal, rng);
+    for (uint32_t address : {APD_FE_AGC, APD_CR_SWEEP_LOW, APD_CR_SWEEP_HIGH, APD_CR_SWEEP_STEP})
+      active[config_index(address)] = legal[config_index(address)];
+    for (size_t index = 0; index < std::size(kConfig); ++index) {
+      if ((kConfig[index].writable & ~kConfig[index].structural) == 0) continue;
+      bench.write(kConfig[index].address, active[index]);
+    }
+    bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+    CHECK(!bench.write(APD_APPLY, 1), "state %d: apply accepted on the bus", state);
+    CHECK(check_config_ports(bench, active, "run-time apply") == 0,
+          "state %d: every run-time field at the ports after the apply", state);
+    CHECK((bench.read(APD_IRQ_STATUS) & APD_IRQ_APPLY_ERROR) == 0, "state %d: no apply error", state);
+    for (size_t index = 0; index < std::size(kConfig); ++index) {
+      const uint32_t value = bench.read(kConfig[index].address + APD_ACTIVE_OFFSET);
+      CHECK(value == active[index], "state %d: %s active 0x%08x, expected 0x%08x", state,
+            kConfig[index].name, value, active[index]);
+    }
+  }
+}
+
+// Each apply limit: the values just outside are refused whole in IDLE and in a tracking state,
+// the limits themselves are accepted.
+void test_apply_limits(Bench& bench) {
+  std::vector<uint32_t> shadow;
+  for (const auto& reg : kConfig) shadow.push_back(reg.reset);
+  std::vector<uint32_t> active = shadow;
+
+  // Writes a candidate over the accepted set, applies, and restores the shadow when refused
+  auto attempt = [&](const std::vector<std::pair<uint32_t, uint32_t>>& writes, bool accepted,
+                     const char* what) {
+    std::vector<uint32_t> trial = active;
+    for (const auto& write : writes) {
+      trial[config_index(write.first)] = write.second;
+      bench.write(write.first, write.second);
+    }
+    apply_expect(bench, accepted, trial, active, what);
+    if (accepted) {
+      active = trial;
+    } else {
+      for (const auto& write : writes) bench.write(write.first, active[config_index(write.first)]);
+    }
+  };
+  auto agc = [&](uint64_t ref, uint64_t shift) {
+    const uint32_t base = active[config_index(APD_FE_AGC)] &
+                          ~(APD_FE_AGC_AGC_REF_MASK | APD_FE_AGC_AGC_SHIFT_MASK);
+    return std::make_pair(APD_FE_AGC, base | APD_SET(APD_FE_AGC_AGC_REF, ref) |
+                                          APD_SET(APD_FE_AGC_AGC_SHIFT, shift));
+  };
+  auto chip_rate = [](uint64_t rate) {
+    return std::vector<std::pair<uint32_t, uint32_t>>{
+        {APD_CG_CHIP_RATE_LO, static_cast<uint32_t>(rate)},
+        {APD_CG_CHIP_RATE_HI, static_cast<uint32_t>(rate >> 32)}};
+  };
+  const uint64_t shift = APD_GET(APD_FE_AGC_RESET, APD_FE_AGC_AGC_SHIFT);
+  const uint64_t ref = APD_GET(APD_FE_AGC_RESET, APD_FE_AGC_AGC_REF);
+
+  for (int state : {kStateIdle, static_cast<int>(APD_STATE_CARRIER_TRACK)}) {
+    bench.state = state;
+    char what[96];
+    auto label = [&](const char* text) {
+      std::snprintf(what, sizeof what, "%s in state %d", text, state);
+      return what;
+    };
+    attempt({agc(APD_LIMIT_AGC_REF_MIN - 1, shift)}, false, label("agc_ref below"));
+    attempt({agc(APD_LIMIT_AGC_REF_MAX + 1, shift)}, false, label("agc_ref above"));
+    attempt({agc(APD_LIMIT_AGC_REF_MIN, shift)}, true, label("agc_ref minimum"));
+    attempt({agc(APD_LIMIT_AGC_REF_MAX, shift)}, true, label("agc_ref maximum"));
+    attempt({agc(ref, APD_LIMIT_AGC_SHIFT_MIN - 1)}, false, label("agc_shift below"));
+    attempt({agc(ref, APD_LIMIT_AGC_SHIFT_MIN)}, true, label("agc_shift minimum"));
+    attempt({agc(ref, APD_LIMIT_AGC_SHIFT_MAX)}, true, label("agc_shift maximum"));
+    attempt({{APD_CR_SWEEP_STEP, 0}}, false, label("sweep_step zero"));
+    attempt({{APD_CR_SWEEP_STEP, static_cast<uint32_t>(APD_LIMIT_SWEEP_STEP_MIN)}}, true,
+            label("sweep_step minimum"));
+    attempt({{APD_CR_SWEEP_STEP, static_cast<uint32_t>(APD_LIMIT_SWEEP_STEP_MAX)}}, true,
+            label("sweep_step maximum"));
+    attempt({{APD_CR_SWEEP_LOW, 500}, {APD_CR_SWEEP_HIGH, 500}}, false, label("sweep equal"));
+    attempt({{APD_CR_SWEEP_LOW, 0xFFFFFF00u}, {APD_CR_SWEEP_HIGH, 0xFFFFFE00u}}, false,
+            label("sweep reversed"));
+    attempt({{APD_CR_SWEEP_LOW, 0x7FFFFFFEu}, {APD_CR_SWEEP_HIGH, 0x7FFFFFFFu}}, true,
+            label("sweep one apart"));
+    attempt({{APD_CR_SWEEP_LOW, 0x80000000u}, {APD_CR_SWEEP_HIGH, 0x00000001u}}, true,
+            label("sweep across zero"));
+  }
+
+  // Structural fields with limits, in IDLE
+  bench.state = kStateIdle;
+  attempt(chip_rate(APD_LIMIT_CHIP_RATE_MIN - 1), false, "chip_rate below");
+  attempt(chip_rate(APD_LIMIT_CHIP_RATE_MAX + 1), false, "chip_rate above");
+  attempt(chip_rate(APD_LIMIT_CHIP_RATE_MIN), true, "chip_rate minimum");
+  attempt(chip_rate(APD_LIMIT_CHIP_RATE_MAX), true, "chip_rate maximum");
+  attempt({{APD_SS_HSYM_RATE, static_cast<uint32_t>(APD_LIMIT_HSYM_RATE_MIN - 1)}}, false,
+          "hsym_rate below");
+  attempt({{APD_SS_HSYM_RATE, static_cast<uint32_t>(APD_LIMIT_HSYM_RATE_MAX + 1)}}, false,
+          "hsym_rate above");
+  attempt({{APD_SS_HSYM_RATE, static_cast<uint32_t>(APD_LIMIT_HSYM_RATE_MIN)}}, true,
+          "hsym_rate minimum");
+  attempt({{APD_SS_HSYM_RATE, static_cast<uint32_t>(APD_LIMIT_HSYM_RATE_MAX)}}, true,
+          "hsym_rate maximum");
+
+  // A legal run-time change rides with an illegal one and is refused with it
+  attempt({agc(APD_LIMIT_AGC_REF_MAX + 1, shift), {APD_FE_SETTLE, 0x777}}, false,
+          "legal field beside an illegal one");
 }
 
 void test_stream(Bench& bench) {
@@ -871,12 +1060,14 @@ void test_snapshot(Bench& bench) {
     const Bits dll = random_bits(kDllStatus.width());
     const Bits carrier = random_bits(kCarrierStatus.width());
     const Bits symsync = random_bits(kSymsyncStatus.width());
+    const Bits telemetry = random_bits(kTelemetry.width());
     dut.frontend_hostif_status = frontend.low64();
     dut.codegen_hostif_status = codegen.low64();
     copy_wide(dut.acq_hostif_status, acq);
     dut.dll_hostif_status = dll.low64();
     copy_wide(dut.carrier_hostif_status, carrier);
     copy_wide(dut.symsync_hostif_status, symsync);
+    copy_wide(dut.supervisor_hostif_telemetry, telemetry);
 
     if (round == 1) {
       bench.tick = true;
@@ -909,6 +1100,7 @@ void test_snapshot(Bench& bench) {
         {APD_ACQ_NOISE_FLOOR, field(acq, kAcqStatus, "noise_floor")},
         {APD_ACQ_THRESHOLD, field(acq, kAcqStatus, "threshold")},
         {APD_ACQ_CROSS_COUNT, field(acq, kAcqStatus, "cross_count")},
+        {APD_ACQ_RESTARTS, field(acq, kAcqStatus, "wrap_count")},
         {APD_ACQ_COUNTS, APD_SET(APD_ACQ_COUNTS_DWELLS, field(acq, kAcqStatus, "dwell_count")) |
                              APD_SET(APD_ACQ_COUNTS_DETECTIONS, field(acq, kAcqStatus, "detect_count"))},
         {APD_DLL_DISCRIMINATOR, field(dll, kDllStatus, "discriminator")},
@@ -926,6 +1118,12 @@ void test_snapshot(Bench& bench) {
          APD_SET(APD_SS_TRANSITIONS_EVEN, field(symsync, kSymsyncStatus, "count_even")) |
              APD_SET(APD_SS_TRANSITIONS_ODD, field(symsync, kSymsyncStatus, "count_odd")) |
              APD_SET(APD_SS_TRANSITIONS_MID_PARITY, field(symsync, kSymsyncStatus, "mid_parity"))},
+        {APD_TLM_RATIO, APD_SET(APD_TLM_RATIO_CN0, field(telemetry, kTelemetry, "cn0")) |
+                            APD_SET(APD_TLM_RATIO_ESN0, field(telemetry, kTelemetry, "esn0"))},
+        {APD_TLM_DOPPLER, field(telemetry, kTelemetry, "doppler")},
+        {APD_TLM_CODE_PHASE,
+         APD_SET(APD_TLM_CODE_PHASE_PHASE, field(telemetry, kTelemetry, "code_phase")) |
+             APD_SET(APD_TLM_CODE_PHASE_VALID, field(telemetry, kTelemetry, "valid"))},
     };
 
     // Inputs move on, the snapshot must not
@@ -995,6 +1193,8 @@ int main(int argc, char** argv) {
   if (test == "reset_values") test_reset_values(bench);
   else if (test == "register_access") test_register_access(bench);
   else if (test == "apply") test_apply(bench);
+  else if (test == "apply_runtime") test_apply_runtime(bench);
+  else if (test == "apply_limits") test_apply_limits(bench);
   else if (test == "config_ports") test_config_ports(bench);
   else if (test == "stream") test_stream(bench);
   else if (test == "soft_reset") test_soft_reset(bench);
