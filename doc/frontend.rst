@@ -55,7 +55,7 @@ Field          Bits  Meaning                                                Rang
 ``agc_shift``  4     gain loop shift, larger is slower                      1 to 15
 ``vga_init``   8     VGA word in IDLE and at the start of AGC_SETTLE        any
 ``vga_freeze`` 1     1 holds the VGA word, the digital gain still adapts    any
-``settle_len`` 16    in-tolerance samples needed for settled                256 and up
+``settle_len`` 16    in-tolerance samples needed for settled                any
 ============== ===== ====================================================== =========
 
 ================= ===== =========================================
@@ -69,9 +69,12 @@ Status field      Bits  Meaning
 Settings at the design point
 ----------------------------
 
-The design point is an 80 MHz IF, 216 ksym/s and 3.08 Mchip/s. Symbol and
-chip rate do not change any front-end setting, and the same values serve at
-5 Mchip/s.
+The design point is an 80 MHz IF, 48.3 dB-Hz, 216 ksym/s and 3.08 Mchip/s.
+These are also the reset values. The signal lies 24.9 dB below the noise in
+the 20.83 MHz output band at 48.3 dB-Hz and 12.5 dB below it at 60 dB-Hz, so
+the AGC sees noise alone at every C/N0 the receiver works at, and the same
+values serve there. Symbol and chip rate do not change any front-end setting,
+and the same values serve at 5 Mchip/s.
 
 ================ ========================== ===================================================
 Field            Value                      Reason
@@ -245,7 +248,8 @@ The update samples ``agc_ref`` and ``agc_shift`` at edge ``V + 2`` and
    the VGA word did not change in step 6.
 #. The good-sample count K becomes ``min(K + 256, 65535)`` for a window in
    tolerance and 0 otherwise. ``frontend_supervisor_settled`` becomes
-   ``K >= settle_len``.
+   ``K >= settle_len`` after a window in tolerance and 0 after any other
+   window.
 
 The new G is registered at edge ``V + 5``. The VGA word, K and the settled
 flag follow at edge ``V + 6``. The next sample leaves HB2 at edge ``V + 13``
@@ -282,7 +286,14 @@ rms at 0 dB the VGA settles near word 134.
 
 Above an ``agc_ref`` of about 1000 the output clips noise often enough to
 compress the level. The VGA then pushes the ADC into clipping to make up for
-it, so larger values are not supported.
+it. Below 16 the tolerance of ``agc_ref`` / 8 is under 2 LSB and the AGC may
+never settle. An ``agc_shift`` of 0 gives a loop step of one to two times the
+error, which rings. The host interface therefore refuses an apply with
+``agc_ref`` outside 16 to 1000 or ``agc_shift`` of 0 (interface.rst, section
+Field limits).
+
+Since settled needs a window in tolerance, a ``settle_len`` of 0 to 256 means
+one clean window.
 
 Frequency response
 ------------------
@@ -397,6 +408,11 @@ The bound checker ``apd_frontend_checker`` in
   after the one before. The outputs are never X.
 * The NCO phase advances by the registered increment every cycle, and the
   increment is the sum of the inputs of the previous cycle.
+* The phase equals a copy accumulated in the checker from reset, so a load or
+  a lost add at a frequency write or a sweep reversal is reported in every
+  later cycle. The cycle after each change of the increment is also checked on
+  its own. A planted fault that clears the phase at a change of the increment
+  fires both assertions in ``frontend.frequency_write``.
 * G stays within 256 to 65535, the level within 0 to 4096, and the halfband
   outputs within their bounds.
 * The VGA word moves by at most one step, only at a window update, and equals
@@ -422,3 +438,6 @@ Lint (Verilator ``-Wall``) and Yosys elaboration of the unit are clean. The
 only lint waiver is ``rtl/frontend/frontend_lint.vlt``, which hides unused
 parameters of the shared package in a unit-only lint. The bit-true comparison
 with an independent model belongs to the unit testbench ``dv/tb/frontend``.
+That testbench also runs ``frontend.settle_zero``, where ``settle_len`` is 0
+and the VGA starts 24 words from its final value. Settled must stay low until
+the first window in tolerance and then follow the model.

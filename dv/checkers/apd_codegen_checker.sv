@@ -7,6 +7,7 @@ module apd_codegen_checker
     input bb_t                                bb,
     input codegen_cfg_t                       cfg,
     input sup_ctrl_t                          ctrl,
+    input reacq_t                             reacq,
     input logic signed  [CodeOffsetWidth-1:0] bin,
     input logic signed  [CodeOffsetWidth-1:0] loop,
     input logic signed  [CodeOffsetWidth-1:0] aid,
@@ -16,37 +17,57 @@ module apd_codegen_checker
     input logic                               design_pending,  // carry waiting for the next sample
     input logic                               design_step,     // half-chip register steps
     input logic                               design_absorb,
-    input logic                               design_advance
+    input logic                               design_advance,
+    input logic         [  HalfChipWidth-1:0] design_phase,
+    input logic         [  LfsrStagesMax-1:0] design_lfsr1,
+    input logic         [  LfsrStagesMax-1:0] design_lfsr2,
+    input logic         [                3:0] design_taps
 );
 
   localparam int unsigned MaxPeriod = 1 << CodePeriodWidth;
+  localparam int unsigned AdvanceReadyCycle = 10;  // edge distances formed after reset
 
   // MODEL STATE
-  bit              code_table         [MaxPeriod];
-  logic            idle;
-  logic            apply;
-  longint unsigned model_acc;
-  logic            model_pending;
-  logic            model_active;
-  logic            model_advance;
-  int unsigned     model_left;
-  int unsigned     design_taken;
-  int unsigned     requested;
-  logic            idle_q;
-  longint unsigned model_phase;
-  longint unsigned model_phase_q1;
-  logic            model_stepped_q1;
-  logic            model_slewing_q1;
-  logic            valid_q1;
-  logic            prompt_zero_q;
-  longint unsigned period_half;
-  logic            model_step;
-  logic            model_absorb;
-  logic            model_advance_step;
+  bit                                  code_table                                  [MaxPeriod];
+  logic            [LfsrStagesMax-1:0] state1_table                                [MaxPeriod];
+  logic            [LfsrStagesMax-1:0] state2_table                                [MaxPeriod];
+  int unsigned                         since_reset;
+  logic                                advance_ready;
+  logic                                table_ready;
+  logic                                counted;
+  logic                                coast;
+  longint signed                       held_offset;  // rate terms outside a coast
+  longint unsigned                     period_taken;  // periods below 3 count as 3
+  logic                                counted_q;
+  logic                                lfsrs_match_q;
+  logic                                taps_match_q;
+  logic                                idle;
+  logic                                apply;
+  longint unsigned                     model_acc;
+  logic                                model_pending;
+  logic                                model_active;
+  logic                                model_advance;
+  int unsigned                         model_left;
+  int unsigned                         design_taken;
+  int unsigned                         requested;
+  logic                                idle_q;
+  longint unsigned                     model_phase;
+  longint unsigned                     model_phase_q1;
+  logic                                model_stepped_q1;
+  logic                                model_slewing_q1;
+  logic                                valid_q1;
+  logic                                prompt_zero_q;
+  longint unsigned                     period_half;
+  logic                                model_step;
+  logic                                model_absorb;
+  logic                                model_advance_step;
 
   assign idle = ctrl.state == RxIdle;
   assign apply = bb.valid & ~idle;
-  assign period_half = (cfg.period == '0) ? 64'd2 : 2 * longint'(cfg.period);
+  assign period_taken = (cfg.period < 3) ? 64'd3 : longint'(cfg.period);
+  assign period_half = 2 * period_taken;
+  assign advance_ready = since_reset >= AdvanceReadyCycle;
+  assign coast = ctrl.fast_reacq & reacq.coast;
 
   function automatic bit lfsr_bit(input logic [LfsrStagesMax-1:0] state, input int stages);
     return state[stages-1];
@@ -59,11 +80,13 @@ module apd_codegen_checker
     int stages1;
     int stages2;
     bit feedback;
-    stages1 = int'(cfg.lfsr1_len) + 1;
-    stages2 = int'(cfg.lfsr2_len) + 1;
+    stages1 = (cfg.lfsr1_len > 19) ? 20 : int'(cfg.lfsr1_len) + 1;
+    stages2 = (cfg.lfsr2_len > 19) ? 20 : int'(cfg.lfsr2_len) + 1;
     state1  = cfg.lfsr1_init & LfsrStagesMax'((1 << stages1) - 1);
     state2  = cfg.lfsr2_init & LfsrStagesMax'((1 << stages2) - 1);
-    for (int j = 0; j < int'(cfg.period); j++) begin
+    for (int j = 0; j < int'(period_taken); j++) begin
+      state1_table[j] = state1;
+      state2_table[j] = state2;
       code_table[j] = lfsr_bit(state1, stages1) ^ (cfg.gold & lfsr_bit(state2, stages2));
       feedback = 1'b0;
       for (int k = 1; k <= stages1; k++) if (cfg.lfsr1_taps[k-1]) feedback ^= state1[k-1];
@@ -81,12 +104,13 @@ module apd_codegen_checker
   // NCO AND SLEW MODEL
   always_comb begin
     model_absorb       = apply & model_active & ~model_advance & model_pending;
-    model_advance_step = ~apply & model_active & model_advance;
+    model_advance_step = ~apply & model_active & model_advance & advance_ready;
     model_step         = ~idle & ((apply & model_pending & ~model_absorb) | model_advance_step);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     longint signed total;
+    longint signed offset_now;
     if (!rst_n) begin
       model_acc <= 0;
       model_pending <= 1'b0;
@@ -102,7 +126,11 @@ module apd_codegen_checker
       model_slewing_q1 <= 1'b0;
       valid_q1 <= 1'b0;
       prompt_zero_q <= 1'b0;
+      since_reset <= 0;
+      held_offset <= 0;
+      table_ready <= 1'b0;
     end else begin
+      if (!advance_ready) since_reset <= since_reset + 1;
       valid_q1 <= bb.valid;
       idle_q   <= idle;
       if (replica.valid) prompt_zero_q <= replica.phase[HalfChipWidth-1:1] == '0;
@@ -118,9 +146,14 @@ module apd_codegen_checker
         model_active <= 1'b0;
         model_phase <= 2;
       end else begin
-        if (idle_q) build_table();
+        if (idle_q) begin
+          build_table();
+          table_ready <= 1'b1;
+        end
         if (apply) begin
-          total = longint'(cfg.chip_rate) + longint'(bin) + longint'(loop) + longint'(aid);
+          offset_now = coast ? held_offset : longint'(bin) + longint'(loop) + longint'(aid);
+          held_offset <= offset_now;
+          total = longint'(cfg.chip_rate) + offset_now;
           if (total < 0) total = 0;
           if (total > 64'h0000_FFFF_FFFF_FFFF) total = 64'h0000_FFFF_FFFF_FFFF;
           model_pending <= ((model_acc + longint'(total)) >> CodeNcoWidth) != 0;
@@ -193,6 +226,59 @@ module apd_codegen_checker
     end
   end
 
+  // REGISTER AGAINST THE COUNTED POSITION
+  // The half-chip register, its taps and both LFSRs are compared in every
+  // cycle, so a step that the replica flags do not show is still counted. The
+  // tables are read only in procedural code, because Verilator copies an
+  // array on every clock once a concurrent assertion samples it.
+  function automatic bit lfsrs_hold(input logic [HalfChipWidth-1:0] phase,
+                                    input logic [LfsrStagesMax-1:0] state1,
+                                    input logic [LfsrStagesMax-1:0] state2);
+    longint unsigned chip;
+    chip = ((longint'(phase) + 2) / 2) % period_taken;
+    return state1 == state1_table[int'(chip)] && state2 == state2_table[int'(chip)];
+  endfunction
+
+  function automatic bit taps_hold(input longint unsigned phase, input logic [3:0] taps);
+    return taps == {chip_at(phase + 1), chip_at(phase), chip_at(phase + period_half - 1),
+                    chip_at(phase + period_half - 2)};
+  endfunction
+
+  assign counted = !idle && !idle_q && table_ready;
+
+  // Table matches are registered, so the properties below sample plain flags
+  // of the previous cycle and never the tables themselves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q     <= 1'b0;
+      lfsrs_match_q <= 1'b0;
+      taps_match_q  <= 1'b0;
+    end else begin
+      counted_q     <= counted;
+      lfsrs_match_q <= lfsrs_hold(design_phase, design_lfsr1, design_lfsr2);
+      taps_match_q  <= taps_hold(model_phase, design_taps);
+    end
+  end
+
+  property register_counts_steps;
+    @(posedge clk) disable iff (!rst_n) counted |-> longint'(design_phase) == model_phase;
+  endproperty
+
+  property lfsrs_follow_register;
+    @(posedge clk) disable iff (!rst_n) counted_q |-> lfsrs_match_q;
+  endproperty
+
+  property taps_follow_register;
+    @(posedge clk) disable iff (!rst_n) counted_q |-> taps_match_q;
+  endproperty
+
+  assert property (register_counts_steps)
+  else $error("codegen: half-chip register %0d, counted %0d", design_phase, model_phase);
+  assert property (lfsrs_follow_register)
+  else $error("codegen: LFSR states differ from the code in the previous cycle");
+  assert property (taps_follow_register)
+  else $error("codegen: register taps differ from the code in the previous cycle");
+
   // VALID TIMING AND HANDSHAKE
   property replica_follows_sample;
     @(posedge clk) disable iff (!rst_n) bb.valid |-> ##2 replica.valid;
@@ -243,6 +329,7 @@ bind apd_codegen apd_codegen_checker u_codegen_checker (
     .bb            (frontend_codegen_bb),
     .cfg           (hostif_codegen_cfg),
     .ctrl          (supervisor_codegen_ctrl),
+    .reacq         (supervisor_codegen_reacq),
     .bin           (acq_codegen_bin),
     .loop          (dll_codegen_loop),
     .aid           (dll_codegen_aid),
@@ -252,5 +339,9 @@ bind apd_codegen apd_codegen_checker u_codegen_checker (
     .design_pending(u_chips.nco_chips_step_q),
     .design_step   (u_chips.register_step),
     .design_absorb (u_chips.absorb),
-    .design_advance(u_chips.advance_step)
+    .design_advance(u_chips.advance_step),
+    .design_phase  (u_chips.chips_output_phase_q),
+    .design_lfsr1  (u_chips.lfsr1_q),
+    .design_lfsr2  (u_chips.lfsr2_q),
+    .design_taps   (u_chips.taps_q)
 );

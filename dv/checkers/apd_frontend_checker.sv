@@ -99,6 +99,36 @@ module apd_frontend_checker
       nco_increment
   ));
 
+  // The accumulated phase is kept from reset with no reference to the design,
+  // so a load or a skipped add at a frequency write or a sweep reversal shows
+  // up in every later cycle, not only in the cycle of the change.
+  logic [NcoPhaseWidth-1:0] model_phase_q;
+  logic [NcoPhaseWidth-1:0] model_increment_q;
+  logic                     frequency_change_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_phase_q      <= '0;
+      model_increment_q  <= '0;
+      frequency_change_q <= 1'b0;
+    end else begin
+      model_phase_q <= model_phase_q + model_increment_q;
+      model_increment_q <= if_word + NcoPhaseWidth'(carrier_frontend_doppler);
+      frequency_change_q <= (if_word + NcoPhaseWidth'(carrier_frontend_doppler)) != model_increment_q;
+    end
+  end
+
+  a_nco_phase_from_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nco_phase == model_phase_q && nco_increment == model_increment_q);
+
+  a_nco_continuous_at_change :
+  assert property (@(posedge clk) disable iff (!rst_n) frequency_change_q |-> nco_phase == $past(
+      nco_phase
+  ) + $past(
+      nco_increment
+  ));
+
   // NUMERIC BOUNDS
   a_mixer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_bound(

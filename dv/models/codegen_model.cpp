@@ -31,7 +31,16 @@ uint32_t lfsr_step(uint32_t state, uint32_t taps, uint32_t mask) {
 
 }  // namespace
 
-std::vector<uint8_t> lfsr_code(const CodegenConfig &config) {
+CodegenConfig effective_config(const CodegenConfig &config) {
+  CodegenConfig taken = config;
+  taken.lfsr1_len = config.lfsr1_len > 19 ? 19 : config.lfsr1_len;
+  taken.lfsr2_len = config.lfsr2_len > 19 ? 19 : config.lfsr2_len;
+  taken.period = config.period < 3 ? 3 : config.period;
+  return taken;
+}
+
+std::vector<uint8_t> lfsr_code(const CodegenConfig &requested) {
+  const CodegenConfig config = effective_config(requested);
   const uint32_t length1 = config.lfsr1_len + 1, length2 = config.lfsr2_len + 1;
   const uint32_t mask1 = (1u << length1) - 1, mask2 = (1u << length2) - 1;
   uint32_t state1 = config.lfsr1_init & mask1, state2 = config.lfsr2_init & mask2;
@@ -62,10 +71,10 @@ std::vector<int32_t> chip_edge_table() {
 }
 
 CodegenModel::CodegenModel(const CodegenConfig &config)
-    : config_(config), code_(lfsr_code(config)), table_(chip_edge_table()) {
+    : config_(effective_config(config)), code_(lfsr_code(config)), table_(chip_edge_table()) {
   const uint64_t divisor = (config.chip_rate >> 28) & 0xfffff;
   half_chip_length_ = divisor > (1u << 14) ? static_cast<uint32_t>((1ull << 30) / divisor) : 0xffff;
-  half_chips_ = 2 * config.period;
+  half_chips_ = 2 * config_.period;
   restart();
 }
 
@@ -102,6 +111,9 @@ int32_t CodegenModel::shaped_value(uint32_t h, uint64_t phase) const {
 }
 
 void CodegenModel::edge(const CodegenInputs &in) {
+  const bool advance_ready = edges_ >= kCodegenAdvanceReadyEdge;
+  ++edges_;
+
   // Output register shows the replica formed at the previous edge
   output_ = stage_;
   stage_.valid = false;
@@ -134,7 +146,8 @@ void CodegenModel::edge(const CodegenInputs &in) {
 
   // APPLY EDGE
   if (in.valid) {
-    const int64_t offset = in.bin + in.loop + in.aid;
+    if (!in.coast) held_offset_ = in.bin + in.loop + in.aid;
+    const int64_t offset = held_offset_;
     Replica r;
     r.valid = true;
     r.re = in.re;
@@ -157,6 +170,7 @@ void CodegenModel::edge(const CodegenInputs &in) {
     r.prompt = chip(h_);
     r.late = chip(static_cast<int64_t>(h_) - 1);
     r.shaped = shaped_value(h_, acc_);
+    r.nco_phase = acc_;
     const uint32_t chip_index = h_ / 2;
     r.epoch = chip_index == 0 && previous_chip_ != 0;
     previous_chip_ = chip_index;
@@ -168,7 +182,7 @@ void CodegenModel::edge(const CodegenInputs &in) {
     const uint64_t sum = acc_ + static_cast<uint64_t>(increment);
     carry_ = (sum >> 48) & 1;
     acc_ = sum & unsigned_max(48);
-  } else if (was_active && advance_) {
+  } else if (was_active && advance_ && advance_ready) {
     h_ = (h_ + 1) % half_chips_;
     ++advance_steps_;
     if (--remaining_ == 0) active_ = false;

@@ -22,6 +22,7 @@ struct CodegenInputs {
   bool slew_valid = false;
   bool slew_advance = false;
   uint32_t slew_count = 0;
+  bool coast = false;  // fast_reacq and coast both set
 };
 
 struct Replica {
@@ -35,7 +36,11 @@ struct Replica {
   uint32_t phase = 0;
   bool idle_sample = false;  // sample taken in IDLE
   int64_t offset = 0;        // offset[n] of this sample
+  uint64_t nco_phase = 0;    // acc[n] of this sample
 };
+
+// Configuration as the unit takes it: lengths above 19 as 19, periods below 3 as 3
+CodegenConfig effective_config(const CodegenConfig &config);
 
 // Code chips of one period from the LFSR definition
 std::vector<uint8_t> lfsr_code(const CodegenConfig &config);
@@ -62,6 +67,7 @@ class CodegenModel {
   uint64_t accepted_slews() const { return accepted_; }
   const std::vector<uint8_t> &code() const { return code_; }
   int chip(int64_t half_chip) const;
+  int32_t shaped_at(uint32_t h, uint64_t phase) const { return shaped_value(h, phase); }
 
  private:
   void restart();
@@ -87,6 +93,11 @@ class CodegenModel {
   int64_t status_offset_ = 0;
 
   uint64_t absorbed_ = 0, advance_steps_ = 0, accepted_ = 0;
+  uint64_t edges_ = 0;  // edges since reset
+  int64_t held_offset_ = 0;  // rate terms of the last sample outside a coast
 };
+
+// Advance steps wait until the edge distances exist after reset
+constexpr uint64_t kCodegenAdvanceReadyEdge = 10;
 
 }  // namespace apd

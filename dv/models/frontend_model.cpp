@@ -116,7 +116,7 @@ void FrontendModel::edge(int32_t adc, int32_t doppler, bool idle, const Frontend
       }
       const bool in_tolerance = pending_in_tolerance_ && !moved;
       good_count_ = in_tolerance ? (good_count_ + 256 > 65535 ? 65535 : good_count_ + 256) : 0;
-      settled_ = good_count_ >= config.settle_len;
+      settled_ = in_tolerance && good_count_ >= config.settle_len;
       pending_ = false;
     }
     if (counted) {

@@ -8,6 +8,7 @@ module apd_codegen
     input  bb_t                                   frontend_codegen_bb,
     input  codegen_cfg_t                          hostif_codegen_cfg,
     input  sup_ctrl_t                             supervisor_codegen_ctrl,
+    input  reacq_t                                supervisor_codegen_reacq,
     input  logic signed     [CodeOffsetWidth-1:0] acq_codegen_bin,
     input  logic signed     [CodeOffsetWidth-1:0] dll_codegen_loop,
     input  logic signed     [CodeOffsetWidth-1:0] dll_codegen_aid,
@@ -19,8 +20,11 @@ module apd_codegen
 
   logic                                 mode_restart;
   logic                                 mode_divide;
+  logic                                 mode_coast;
+  logic                                 unused_reacq;
   logic                                 input_apply;
   logic                                 nco_chips_step_q;
+  logic                                 nco_chips_ready_q;
   edge_distance_t                       nco_shape_distance_q;
   logic signed    [CodeOffsetWidth-1:0] nco_status_offset_q;
   logic                                 chips_output_stepped;
@@ -39,10 +43,11 @@ module apd_codegen
 
   // MODE
   assign mode_restart = supervisor_codegen_ctrl.state == RxIdle;
-  assign mode_divide = supervisor_codegen_ctrl.state inside {RxIdle, RxAgcSettle};
-  assign input_apply = frontend_codegen_bb.valid & ~mode_restart;
-  assign unused_ctrl  = ^{supervisor_codegen_ctrl.entry, supervisor_codegen_ctrl.dttl_restart,
-                          supervisor_codegen_ctrl.fast_reacq};
+  assign mode_divide  = supervisor_codegen_ctrl.state inside {RxIdle, RxAgcSettle};
+  assign mode_coast   = supervisor_codegen_ctrl.fast_reacq & supervisor_codegen_reacq.coast;
+  assign input_apply  = frontend_codegen_bb.valid & ~mode_restart;
+  assign unused_reacq = ^{supervisor_codegen_reacq.window, supervisor_codegen_reacq.doppler};
+  assign unused_ctrl  = ^{supervisor_codegen_ctrl.entry, supervisor_codegen_ctrl.dttl_restart};
 
   // CODE NCO
   apd_codegen_nco u_nco (
@@ -50,6 +55,7 @@ module apd_codegen
       .rst_n               (rst_n),
       .mode_nco_restart    (mode_restart),
       .mode_nco_divide     (mode_divide),
+      .mode_nco_coast      (mode_coast),
       .input_nco_valid     (input_apply),
       .hostif_nco_chip_rate(hostif_codegen_cfg.chip_rate),
       .acq_nco_bin         (acq_codegen_bin),
@@ -57,6 +63,7 @@ module apd_codegen
       .dll_nco_aid         (dll_codegen_aid),
       .nco_chips_step_q    (nco_chips_step_q),
       .nco_shape_distance_q(nco_shape_distance_q),
+      .nco_chips_ready_q   (nco_chips_ready_q),
       .nco_status_offset_q (nco_status_offset_q)
   );
 
@@ -67,6 +74,7 @@ module apd_codegen
       .mode_chips_restart  (mode_restart),
       .input_chips_apply   (input_apply),
       .nco_chips_step_q    (nco_chips_step_q),
+      .nco_chips_ready_q   (nco_chips_ready_q),
       .hostif_chips_cfg    (hostif_codegen_cfg),
       .acq_chips_slew      (acq_codegen_slew),
       .chips_acq_busy_q    (codegen_acq_slew_busy),

@@ -8,6 +8,7 @@ module apd_codegen_chips
     input logic mode_chips_restart,
     input logic input_chips_apply,  // apply edge of a sample
     input logic nco_chips_step_q,
+    input logic nco_chips_ready_q,
     input codegen_cfg_t hostif_chips_cfg,
     input slew_t acq_chips_slew,
     output logic chips_acq_busy_q,
@@ -26,28 +27,32 @@ module apd_codegen_chips
   logic                     slew_advance_q;
   logic [    SlewWidth-1:0] slew_left_q;
 
-  logic [ LfsrLenWidth-1:0] cfg_len1;
-  logic [ LfsrLenWidth-1:0] cfg_len2;
-  logic [LfsrStagesMax-1:0] mask1;
-  logic [LfsrStagesMax-1:0] mask2;
-  logic [LfsrStagesMax-1:0] init1;
-  logic [LfsrStagesMax-1:0] init2;
-  logic [LfsrStagesMax-1:0] start1_chip1;
-  logic [LfsrStagesMax-1:0] start2_chip1;
-  logic [LfsrStagesMax-1:0] start1_chip2;
-  logic [LfsrStagesMax-1:0] start2_chip2;
-  logic                     lead_chip;
-  logic                     chip0;
-  logic                     chip1;
-  logic                     slew_accept;
-  logic                     absorb;
-  logic                     advance_step;
-  logic                     slew_step;
-  logic                     register_step;
-  logic                     lfsr_step;
-  logic                     lfsr_reload;
-  logic                     restart_load;
-  logic                     unused_rate;
+  localparam logic [LfsrLenWidth-1:0] LenMax = LfsrLenWidth'(LfsrStagesMax - 1);
+  localparam logic [CodePeriodWidth-1:0] PeriodMin = CodePeriodWidth'(3);
+
+  logic [CodePeriodWidth-1:0] cfg_period;
+  logic [   LfsrLenWidth-1:0] cfg_len1;
+  logic [   LfsrLenWidth-1:0] cfg_len2;
+  logic [  LfsrStagesMax-1:0] mask1;
+  logic [  LfsrStagesMax-1:0] mask2;
+  logic [  LfsrStagesMax-1:0] init1;
+  logic [  LfsrStagesMax-1:0] init2;
+  logic [  LfsrStagesMax-1:0] start1_chip1;
+  logic [  LfsrStagesMax-1:0] start2_chip1;
+  logic [  LfsrStagesMax-1:0] start1_chip2;
+  logic [  LfsrStagesMax-1:0] start2_chip2;
+  logic                       lead_chip;
+  logic                       chip0;
+  logic                       chip1;
+  logic                       slew_accept;
+  logic                       absorb;
+  logic                       advance_step;
+  logic                       slew_step;
+  logic                       register_step;
+  logic                       lfsr_step;
+  logic                       lfsr_reload;
+  logic                       restart_load;
+  logic                       unused_rate;
 
   function automatic logic [LfsrStagesMax-1:0] stage_mask(input logic [LfsrLenWidth-1:0] len);
     for (int i = 0; i < LfsrStagesMax; i++) stage_mask[i] = (i <= int'(len));
@@ -71,14 +76,19 @@ module apd_codegen_chips
   endfunction
 
   assign unused_rate = ^hostif_chips_cfg.chip_rate;
-  assign cfg_len1 = hostif_chips_cfg.lfsr1_len;
-  assign cfg_len2 = hostif_chips_cfg.lfsr2_len;
+
+  // CONFIGURATION LIMITS
+  // Lengths above 19 and periods below 3 are taken at the nearest legal value,
+  // so that no setting reads a stage that does not exist.
+  assign cfg_len1 = (hostif_chips_cfg.lfsr1_len > LenMax) ? LenMax : hostif_chips_cfg.lfsr1_len;
+  assign cfg_len2 = (hostif_chips_cfg.lfsr2_len > LenMax) ? LenMax : hostif_chips_cfg.lfsr2_len;
+  assign cfg_period = (hostif_chips_cfg.period < PeriodMin) ? PeriodMin : hostif_chips_cfg.period;
 
   // RESTART POSITION
   // The register restarts at h = 2 so that all five taps hold known chips
   // (0, 0, 1, 1 and the LFSRs at chip 2) without running the code backwards.
-  assign mask1 = stage_mask(hostif_chips_cfg.lfsr1_len);
-  assign mask2 = stage_mask(hostif_chips_cfg.lfsr2_len);
+  assign mask1 = stage_mask(cfg_len1);
+  assign mask2 = stage_mask(cfg_len2);
   assign init1 = hostif_chips_cfg.lfsr1_init & mask1;
   assign init2 = hostif_chips_cfg.lfsr2_init & mask2;
   assign start1_chip1 = lfsr_next(init1, hostif_chips_cfg.lfsr1_taps, mask1);
@@ -106,15 +116,15 @@ module apd_codegen_chips
       phase_last_q   <= '0;
       phase_reload_q <= '0;
     end else if (restart_load) begin
-      phase_last_q   <= {hostif_chips_cfg.period, 1'b0} - HalfChipWidth'(1);
-      phase_reload_q <= {hostif_chips_cfg.period, 1'b0} - HalfChipWidth'(3);
+      phase_last_q   <= {cfg_period, 1'b0} - HalfChipWidth'(1);
+      phase_reload_q <= {cfg_period, 1'b0} - HalfChipWidth'(3);
     end
   end
 
   // SLEW CONTROL
   assign slew_accept  = acq_chips_slew.valid & ~slew_active_q & ~mode_chips_restart;
   assign absorb       = input_chips_apply & slew_active_q & ~slew_advance_q & nco_chips_step_q;
-  assign advance_step = ~input_chips_apply & slew_active_q & slew_advance_q;
+  assign advance_step = ~input_chips_apply & slew_active_q & slew_advance_q & nco_chips_ready_q;
   assign slew_step    = absorb | advance_step;
 
   always_ff @(posedge clk or negedge rst_n) begin

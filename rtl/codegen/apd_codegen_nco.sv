@@ -7,6 +7,7 @@ module apd_codegen_nco
     input logic rst_n,
     input logic mode_nco_restart,
     input logic mode_nco_divide,  // recompute the half-chip length
+    input logic mode_nco_coast,  // keep the rate terms of the last sample
     input logic input_nco_valid,  // sample accepted outside IDLE
     input logic [CodeNcoWidth-1:0] hostif_nco_chip_rate,
     input logic signed [CodeOffsetWidth-1:0] acq_nco_bin,
@@ -14,6 +15,7 @@ module apd_codegen_nco
     input logic signed [CodeOffsetWidth-1:0] dll_nco_aid,
     output logic nco_chips_step_q,  // carry for the next sample
     output edge_distance_t nco_shape_distance_q,
+    output logic nco_chips_ready_q,  // distances hold for both parities
     output logic signed [CodeOffsetWidth-1:0] nco_status_offset_q
 );
 
@@ -47,6 +49,7 @@ module apd_codegen_nco
   logic        [         HighWidth:0] acc_high_sum;
   logic        [   DistanceWidth-1:0] half_chip_len_wide;
   logic                               distance_en;
+  logic        [   DistanceWidth-1:0] product_term;
 
   // STAGE TOKENS
   // A restart drops every sample in flight, so the first sample after IDLE
@@ -67,7 +70,7 @@ module apd_codegen_nco
       bin_q  <= '0;
       loop_q <= '0;
       aid_q  <= '0;
-    end else if (input_nco_valid) begin
+    end else if (input_nco_valid & ~mode_nco_coast) begin
       bin_q  <= acq_nco_bin;
       loop_q <= dll_nco_loop;
       aid_q  <= dll_nco_aid;
@@ -233,15 +236,22 @@ module apd_codegen_nco
 
   // EDGE DISTANCES
   assign half_chip_len_wide = DistanceWidth'(half_chip_len_q);
-  assign distance_en = stage_q[8] | mode_nco_restart | length_load_q[1];
+  assign distance_en = stage_q[8] | (mode_nco_restart & ~length_pending_q) | length_load_q[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_q <= '0;
-    end else if (stage_q[7] | mode_nco_restart | length_load_q[0]) begin
+    end else if (mode_nco_restart) begin
+      product_q <= '0;
+    end else if (stage_q[7] | length_load_q[0]) begin
       product_q <= DistanceWidth'(acc_q[CodeNcoWidth-1-:PhaseFracBits]) * half_chip_len_wide;
     end
   end
+
+  // The restart position has a zero phase, so the product is bypassed there. A
+  // product of an older phase would otherwise reach the first sample after a
+  // short IDLE.
+  assign product_term = mode_nco_restart ? '0 : product_q;
 
   // Reset to the distances of the restart position with every edge but the
   // chip start out of reach, which holds at any documented chip rate.
@@ -252,10 +262,20 @@ module apd_codegen_nco
       nco_shape_distance_q.start_odd  <= '1;
       nco_shape_distance_q.end_odd    <= '1;
     end else if (distance_en) begin
-      nco_shape_distance_q.start_even <= product_q;
-      nco_shape_distance_q.end_even   <= (half_chip_len_wide << (PhaseFracBits + 1)) - product_q;
-      nco_shape_distance_q.start_odd  <= (half_chip_len_wide << PhaseFracBits) + product_q;
-      nco_shape_distance_q.end_odd    <= (half_chip_len_wide << PhaseFracBits) - product_q;
+      nco_shape_distance_q.start_even <= product_term;
+      nco_shape_distance_q.end_even   <= (half_chip_len_wide << (PhaseFracBits + 1)) - product_term;
+      nco_shape_distance_q.start_odd  <= (half_chip_len_wide << PhaseFracBits) + product_term;
+      nco_shape_distance_q.end_odd    <= (half_chip_len_wide << PhaseFracBits) - product_term;
+    end
+  end
+
+  // The odd-parity reset distances are only placeholders until S exists, so
+  // advance steps wait for this flag to keep h even until then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_chips_ready_q <= 1'b0;
+    end else if (length_load_q[1]) begin
+      nco_chips_ready_q <= 1'b1;
     end
   end
 

@@ -254,7 +254,7 @@ module apd_frontend_agc
         agc_supervisor_settled_q <= (good_next >= hostif_agc_cfg.settle_len);
       end else begin
         good_q                   <= '0;
-        agc_supervisor_settled_q <= (hostif_agc_cfg.settle_len == '0);
+        agc_supervisor_settled_q <= 1'b0;
       end
     end
   end

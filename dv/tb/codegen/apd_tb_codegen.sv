@@ -23,6 +23,7 @@ module apd_tb_codegen
     input  logic                              ctrl_entry,
     input  logic                              ctrl_dttl_restart,
     input  logic                              ctrl_fast_reacq,
+    input  logic                              reacq_coast,
     // RATE OFFSETS AND SLEW
     input  logic signed [CodeOffsetWidth-1:0] rate_bin,
     input  logic signed [CodeOffsetWidth-1:0] rate_loop,
@@ -51,6 +52,7 @@ module apd_tb_codegen
   bb_t             frontend_codegen_bb;
   codegen_cfg_t    hostif_codegen_cfg;
   sup_ctrl_t       supervisor_codegen_ctrl;
+  reacq_t          supervisor_codegen_reacq;
   slew_t           acq_codegen_slew;
   replica_t        codegen_chain_replica;
   codegen_status_t codegen_hostif_status;
@@ -79,6 +81,9 @@ module apd_tb_codegen
     supervisor_codegen_ctrl.dttl_restart = ctrl_dttl_restart;
     supervisor_codegen_ctrl.fast_reacq   = ctrl_fast_reacq;
 
+    supervisor_codegen_reacq             = '0;
+    supervisor_codegen_reacq.coast       = reacq_coast;
+
     acq_codegen_slew                     = '0;
     acq_codegen_slew.valid               = slew_valid;
     acq_codegen_slew.advance             = slew_advance;
@@ -87,18 +92,19 @@ module apd_tb_codegen
 
   // UNIT
   apd_codegen u_codegen (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .frontend_codegen_bb    (frontend_codegen_bb),
-      .hostif_codegen_cfg     (hostif_codegen_cfg),
-      .supervisor_codegen_ctrl(supervisor_codegen_ctrl),
-      .acq_codegen_bin        (rate_bin),
-      .dll_codegen_loop       (rate_loop),
-      .dll_codegen_aid        (rate_aid),
-      .acq_codegen_slew       (acq_codegen_slew),
-      .codegen_acq_slew_busy  (slew_busy),
-      .codegen_chain_replica  (codegen_chain_replica),
-      .codegen_hostif_status  (codegen_hostif_status)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .frontend_codegen_bb     (frontend_codegen_bb),
+      .hostif_codegen_cfg      (hostif_codegen_cfg),
+      .supervisor_codegen_ctrl (supervisor_codegen_ctrl),
+      .supervisor_codegen_reacq(supervisor_codegen_reacq),
+      .acq_codegen_bin         (rate_bin),
+      .dll_codegen_loop        (rate_loop),
+      .dll_codegen_aid         (rate_aid),
+      .acq_codegen_slew        (acq_codegen_slew),
+      .codegen_acq_slew_busy   (slew_busy),
+      .codegen_chain_replica   (codegen_chain_replica),
+      .codegen_hostif_status   (codegen_hostif_status)
   );
 
   // OUTPUT FIELDS

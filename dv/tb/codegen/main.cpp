@@ -124,6 +124,8 @@ int main(int argc, char **argv) {
   const double offset_change = cases.real("offset_change", 0.0);
   const int64_t offset_bias = cases.integer("offset_bias", 0);
   const uint64_t idle_pulses = cases.unsigned_integer("idle_pulses", 0);
+  const uint64_t idle_pulse_max = cases.unsigned_integer("idle_pulse_max", 100);
+  const uint64_t coast_pulses = cases.unsigned_integer("coast_pulses", 0);
   const uint64_t reset_at = cases.unsigned_integer("reset_at", 0);  // reset in mid-run, 0 for none
   const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
   const bool count_check = cases.integer("count_check", 0) != 0;
@@ -141,18 +143,23 @@ int main(int argc, char **argv) {
 
   // CODE DEFINITION AGAINST THE REFERENCE
   CodegenModel model(config);
-  const std::vector<int> reference = reference_code(config);
-  for (uint32_t j = 0; j < config.period; ++j)
+  // The unit takes out-of-range lengths and periods at the nearest legal value
+  const CodegenConfig taken = effective_config(config);
+  const std::vector<int> reference = reference_code(taken);
+  for (uint32_t j = 0; j < taken.period; ++j)
     if (reference[j] != model.code()[j]) finish_fail("model code differs from the reference at chip %u", j);
   if (family_check && !check_code_family(config)) finish_fail("code family check");
   auto reference_chip = [&](int64_t half_chip) {
-    const int64_t span = 2 * static_cast<int64_t>(config.period);
+    const int64_t span = 2 * static_cast<int64_t>(taken.period);
     return reference[((half_chip % span + span) % span) / 2];
   };
 
   // EVENTS
   std::vector<uint64_t> idle_starts;
   for (uint64_t n = 0; n < idle_pulses; ++n) idle_starts.push_back(random.range(idle_cycles + 2000, cycles - 2000));
+  std::vector<uint64_t> coast_starts;
+  for (uint64_t n = 0; n < coast_pulses; ++n) coast_starts.push_back(random.range(idle_cycles + 1000, cycles - 1000));
+  uint64_t coast_until = 0, coast_samples = 0;
   std::vector<uint64_t> slew_times;
   for (uint64_t n = 0; n < slews.count; ++n) slew_times.push_back(random.range(idle_cycles + 500, cycles - 1000));
 
@@ -178,7 +185,8 @@ int main(int argc, char **argv) {
     bench->ctrl_state = inputs.idle ? kIdle : state;
     bench->ctrl_entry = 0;
     bench->ctrl_dttl_restart = 0;
-    bench->ctrl_fast_reacq = 0;
+    bench->ctrl_fast_reacq = inputs.coast;
+    bench->reacq_coast = inputs.coast;
     bench->rate_bin = static_cast<uint64_t>(inputs.bin) & unsigned_max(36);
     bench->rate_loop = static_cast<uint64_t>(inputs.loop) & unsigned_max(36);
     bench->rate_aid = static_cast<uint64_t>(inputs.aid) & unsigned_max(36);
@@ -188,6 +196,123 @@ int main(int argc, char **argv) {
   };
   drive(in);
   bench.reset();
+
+  // RESET AFTER AN ADVANCE SLEW
+  // Episode k resets the unit k cycles after an advance slew is accepted. The requester then asks
+  // for a short advance in the first cycle after the reset, and the samples arrive at a slot that
+  // moves by one cycle per episode, so every arrival offset in the first 16 cycles is seen.
+  const uint64_t reset_sweep = cases.unsigned_integer("reset_sweep", 0);
+  if (reset_sweep) {
+    const uint64_t lead_cycles = cases.unsigned_integer("lead_cycles", 300);
+    const uint64_t after_cycles = cases.unsigned_integer("after_cycles", 400);
+    const uint32_t before_count = static_cast<uint32_t>(cases.unsigned_integer("before_count", 40));
+    uint64_t compared = 0, early_samples = 0, odd_early_samples = 0, shaped_checks = 0, cycle = 0;
+    auto step = [&](uint64_t since_reset) {
+      drive(in);
+      bench.tick();
+      model.edge(in);
+      const bool accepted = in.slew_valid && !bench->slew_busy && !in.idle;
+      board.check(bench->slew_busy == model.busy(), "cycle %llu (%llu after reset) busy %d expected %d",
+                  (unsigned long long)cycle, (unsigned long long)since_reset, bench->slew_busy, model.busy());
+      const Replica &expect = model.replica();
+      board.check(bench->rep_valid == expect.valid, "cycle %llu replica valid %d expected %d", (unsigned long long)cycle,
+                  bench->rep_valid, expect.valid);
+      if (bench->rep_valid && expect.valid) {
+        ++compared;
+        const uint32_t phase = bench->rep_phase;
+        const int32_t shaped = static_cast<int32_t>(signed_bits_of(bench->rep_shaped, 0, 8));
+        board.check(phase == expect.phase, "cycle %llu (%llu after reset) phase %u expected %u",
+                    (unsigned long long)cycle, (unsigned long long)since_reset, phase, expect.phase);
+        board.check(bench->rep_early == expect.early && bench->rep_prompt == expect.prompt &&
+                        bench->rep_late == expect.late && bench->rep_step == expect.step &&
+                        bench->rep_slewing == expect.slewing && bench->rep_epoch == expect.epoch,
+                    "cycle %llu chips or flags differ from the model", (unsigned long long)cycle);
+        board.check(shaped == expect.shaped, "cycle %llu (%llu after reset) phase %u shaped %d expected %d",
+                    (unsigned long long)cycle, (unsigned long long)since_reset, phase, shaped, expect.shaped);
+        // The shaped value must also fit the phase the design reports, whatever the slew timing
+        const int32_t at_phase = model.shaped_at(phase, expect.nco_phase);
+        board.check(shaped == at_phase, "cycle %llu (%llu after reset) phase %u shaped %d, %d at that phase",
+                    (unsigned long long)cycle, (unsigned long long)since_reset, phase, shaped, at_phase);
+        ++shaped_checks;
+        if (since_reset < 18) {
+          ++early_samples;
+          if (phase % 2) ++odd_early_samples;
+        }
+      }
+      if (accepted) in.slew_valid = false;
+      ++cycle;
+    };
+
+    uint64_t slot = 3;
+    for (uint64_t episode = 0; episode < reset_sweep; ++episode) {
+      const uint64_t offset = episode % 16;
+      const uint32_t after_count = static_cast<uint32_t>(1 + 2 * (episode % 3));
+      in = CodegenInputs();
+      in.idle = false;
+
+      // Run into the code, then one advance slew
+      for (uint64_t n = 0; n < lead_cycles; ++n) {
+        in.valid = (cycle % 16) == slot;
+        if (in.valid) {
+          in.re = static_cast<int32_t>(random.range(-2048, 2047));
+          in.im = static_cast<int32_t>(random.range(-2048, 2047));
+        }
+        if (n == lead_cycles / 2) {
+          in.slew_valid = true;
+          in.slew_advance = true;
+          in.slew_count = before_count;
+        }
+        step(1000);
+      }
+      uint64_t since_accept = 0;
+      while (in.slew_valid || since_accept < offset) {
+        in.valid = (cycle % 16) == slot;
+        const bool was_requesting = in.slew_valid;
+        step(1000);
+        if (!was_requesting) ++since_accept;
+        if (cycle > lead_cycles * 4 + episode * 10000) finish_fail("episode %llu: slew not accepted", (unsigned long long)episode);
+      }
+
+      // Reset, then a short advance from the first cycle after it
+      bench->rst_n = 0;
+      for (uint64_t n = 0; n < reset_cycles; ++n) {
+        bench.tick();
+        ++cycle;
+        board.check(!bench->slew_busy && !bench->rep_valid, "episode %llu reset cycle %llu: busy %d replica valid %d",
+                    (unsigned long long)episode, (unsigned long long)n, bench->slew_busy, bench->rep_valid);
+      }
+      bench->rst_n = 1;
+      model = CodegenModel(config);
+      in.slew_valid = true;
+      in.slew_advance = true;
+      in.slew_count = after_count;
+      slot = (episode * 5 + 3) % 16;
+      const uint64_t first_slot = (slot + 16 - cycle % 16) % 16;
+      for (uint64_t n = 0; n < after_cycles; ++n) {
+        in.valid = (cycle % 16) == slot;
+        if (in.valid) {
+          in.re = static_cast<int32_t>(random.range(-2048, 2047));
+          in.im = static_cast<int32_t>(random.range(-2048, 2047));
+        }
+        step(n);
+      }
+      std::printf("episode %2llu: reset %2llu cycles after an advance of %u, advance of %u after it, first sample "
+                  "%2llu cycles after it\n",
+                  (unsigned long long)episode, (unsigned long long)offset, before_count, after_count,
+                  (unsigned long long)first_slot);
+    }
+
+    std::printf("compared %llu replica samples, %llu shaped checks, %llu samples within 18 cycles of a reset (%llu at "
+                "an odd half-chip)\n",
+                (unsigned long long)compared, (unsigned long long)shaped_checks, (unsigned long long)early_samples,
+                (unsigned long long)odd_early_samples);
+    std::printf("checks %llu, mismatches %llu\n", (unsigned long long)board.compared(),
+                (unsigned long long)board.mismatches());
+    if (board.mismatches()) finish_fail("%llu mismatches", (unsigned long long)board.mismatches());
+    if (compared == 0 || odd_early_samples == 0) finish_fail("no sample at an odd half-chip after a reset");
+    std::printf("PASS\n");
+    return 0;
+  }
 
   // Independent accounting of the position
   uint64_t nco_phase = 0;
@@ -229,9 +354,13 @@ int main(int argc, char **argv) {
     // STIMULUS
     if (cycle > 0 && in.idle) last_idle_cycle = cycle - 1;
     for (uint64_t at : idle_starts)
-      if (at == cycle) idle_until = cycle + random.range(1, 100);
+      if (at == cycle) idle_until = cycle + random.range(1, idle_pulse_max);
     in.idle = cycle < idle_cycles || cycle < idle_until;
+    for (uint64_t at : coast_starts)
+      if (at == cycle) coast_until = cycle + random.range(16, 3000);
+    in.coast = !in.idle && cycle < coast_until;
     in.valid = (cycle % 16) == slot_phase;
+    if (in.valid && in.coast) ++coast_samples;
     if (in.valid) {
       in.re = static_cast<int32_t>(random.range(-2048, 2047));
       in.im = static_cast<int32_t>(random.range(-2048, 2047));
@@ -344,7 +473,7 @@ int main(int argc, char **argv) {
     if (bench->rep_step) ++steps_seen;
     if (bench->rep_epoch) ++epochs;
     if (!bench->rep_slewing && !busy_during && !pending_count) {
-      const int64_t span = 2 * static_cast<int64_t>(config.period);
+      const int64_t span = 2 * static_cast<int64_t>(taken.period);
       const int64_t position = ((2 + static_cast<int64_t>(carries) + expected_shift) % span + span) % span;
       board.check(position == phase, "replica %llu phase %u but carries and slews give %lld",
                   (unsigned long long)replicas, phase, (long long)position);
@@ -381,6 +510,10 @@ int main(int argc, char **argv) {
                std::fabs(measured_rate - chips_per_second) <= 1.0 / seconds;
   }
 
+  if (coast_pulses) {
+    std::printf("%llu samples taken while coasting\n", (unsigned long long)coast_samples);
+    if (coast_samples == 0) finish_fail("no sample while coasting");
+  }
   if (reset_at) std::printf("reset in mid-run before cycle %llu, %llu cycles checked in reset\n",
                           (unsigned long long)reset_cycle, (unsigned long long)reset_checks);
   std::printf("checks %llu, mismatches %llu\n", (unsigned long long)board.compared(),
