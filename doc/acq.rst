@@ -44,7 +44,11 @@ Ports
    * - ``supervisor_acq_ctrl``
      - in
      - ``sup_ctrl_t``
-     - receive state and entry strobe
+     - receive state, entry strobe and ``fast_reacq``
+   * - ``supervisor_acq_reacq``
+     - in
+     - ``reacq_t``
+     - fast reacquisition window (only ``window`` is used)
    * - ``codegen_acq_slew_busy``
      - in
      - logic
@@ -52,7 +56,7 @@ Ports
    * - ``acq_codegen_slew``
      - out
      - ``slew_t``
-     - slew request, always a delay (``advance`` = 0)
+     - slew request, a delay except for a verify recentre (see Verify)
    * - ``acq_codegen_bin``
      - out
      - signed 36 bits
@@ -128,14 +132,42 @@ blocks) constant outside IDLE.
      - 6
      - code-rate bins per search (0 is taken as 1)
    * - ``code_blocks``
-     - 8
-     - 4096-half-chip blocks per code period (0 is taken as 1)
+     - 10
+     - 4096-half-chip blocks per code period, 512 for a 20-stage code (0 is
+       taken as 1)
    * - ``holdin_shift``
      - 4
      - right shift of the prompt before requantization
    * - ``holdin_mult``
      - 16
      - hold-in threshold over the noise floor, unsigned Q8.8
+
+Some values are accepted by the engine but leave it outside the operation
+described here. The host must keep to these rules:
+
+- ``input_shift`` must bring the noise to 2 to 4 LSB rms per rail after the
+  shift. With the front end holding 0.627 ``agc_ref`` LSB rms, that is
+  2 <= 0.627 ``agc_ref`` / 2^input_shift <= 4 (7 at the reset ``agc_ref`` of
+  640). Values of 12 and above leave only 0 and -1 of a 12-bit sample.
+- ``energy_shift`` must stay at 4 or below. A larger shift breaks the rounding
+  budget (see Quantization noise budget) at M = 32, and above about 18 every
+  segment energy is 0, so F and T are 0.
+
+M and the symbol rate
+~~~~~~~~~~~~~~~~~~~~~
+
+M must differ from the half-symbol length in samples by at least 0.05 sample,
+so that the data-transition offset inside a segment keeps cycling. Otherwise
+segments can stay centred on a transition and lose 6 dB. The engine does not
+see the symbol rate, so the rule is the host's. With the half-symbol rate word
+r of ``apd_symsync`` (2^-32 half-symbol per sample) the rule is::
+
+    20 |M r - 2^32| >= r
+
+which needs no divide. The bound checker ``apd_acq_rule_checker`` (bound to
+``apd_top``) asserts it in PN_SEARCH and PN_VERIFY, with M clamped as the
+engine clamps it, so every top-level test checks it. At the design point M =
+48 and the half-symbol is 48.225 samples.
 
 Sample path
 -----------
@@ -194,6 +226,10 @@ working line from the snapshot and shifts in the ``prompt`` bit of every sample
 whose ``step`` flag is set. Correlator j reads working tap 16j + s through a
 16-way multiplexer. After the last pass the working line becomes the next
 snapshot. The line is kept up to date for every segment, used or not.
+
+An advance skips half-chips that never enter the line, so tap t is correct
+only for t below the number of steps stored since the advance. The only
+advance is a verify recentre (see Verify), and its window lies below tap 67.
 
 Correlation
 -----------
@@ -387,7 +423,8 @@ A dwell starts with the first segment that begins after the decision of the
 previous dwell, the end of a slew, or the entry into the state. The code
 generator restarts its code in IDLE, so after a reset or any cycle in IDLE no
 dwell starts until 4096 samples with ``step`` set have been stored. The line
-then holds no chip from before the restart. At 3.08 Mchip/s this takes 0.66 ms. The decision
+then holds no chip from before the restart. At 3.08 Mchip/s this takes 0.66 ms.
+After an advance the wait is 67 such samples. The decision
 comes about 16M + 60 cycles after the last sample of a dwell, so two segments
 pass unused between dwells (0.01 % of a dwell at N = 15,000). If the
 supervisor leaves the state during a dwell, the dwell is abandoned. Its
@@ -397,19 +434,28 @@ drains already started still write, and no decision is made.
 Search
 ~~~~~~
 
-Search starts on the entry into PN_SEARCH. Unless it follows a failed verify,
-it begins at bin 0 and block 0. At each bin the engine dwells on
+Search starts on the entry into PN_SEARCH at bin 0 and block 0, unless the
+entry follows a failed verify without fast reacquisition, in which case it
+resumes at the position after the one that detected. A cycle in IDLE or a
+reset forgets that position. At each bin the engine dwells on
 ``code_blocks`` blocks, and after every search dwell without a detection it
 delays the replica by 4096 half-chips when ``code_blocks`` exceeds 1. After the
 last block the bin advances. The bin offset of bin n is::
 
     offset(n) = 0, +step, -step, +2 step, -2 step, ...   (n = 0, 1, 2, 3, 4, ...)
 
-with ``step`` = ``bin_step``. After the last block of the last bin the engine
-pulses ``acq_supervisor_search_wrap`` and starts again at bin 0. A detection
-pulses ``acq_supervisor_detect``, stores the peak hypothesis as the verify
-centre, and holds the engine until the supervisor changes state. The bin is
-changed only between search dwells and is held in every other state.
+with ``step`` = ``bin_step``, so the sign of ``bin_step`` chooses which side is
+searched first. After the last block of the last bin the engine pulses
+``acq_supervisor_search_wrap``, counts the restart in ``wrap_count`` and starts
+again at bin 0. A detection pulses ``acq_supervisor_detect``, stores the peak
+hypothesis as the verify centre, and holds the engine until the supervisor
+changes state. The bin is changed only between search dwells and is held in
+every other state, verify included.
+
+A search that resumes after a verify with recentres (see below) first delays
+the replica by 4096 less their net delay, when that net delay is positive, so
+its blocks stay on the same 4096-half-chip grid. A net advance is not taken
+back, which searches up to 64 hypotheses twice.
 
 Verify
 ~~~~~~
@@ -418,13 +464,20 @@ Verify starts on the entry into PN_VERIFY with the centre from the last
 search detection, or 0 when ``fast_reacq`` is set. It runs
 back-to-back dwells without moving the code. After each dwell that crosses
 (window maximum above T), the centre moves to that dwell's window peak, since
-residual code Doppler can move the peak by up to a quarter of a half-chip per
+residual code Doppler can move the peak by up to half a half-chip per
 dwell. Verify passes when A dwells have crossed and fails as soon as the
 remaining dwells cannot reach A. On a pass the engine delays the replica by the
 latest centre (no request if it is 0), waits for the slew to end, and pulses
 ``acq_supervisor_verified``. On a failure it pulses
-``acq_supervisor_verify_fail`` and the next search continues at the position
-after the one that detected.
+``acq_supervisor_verify_fail``.
+
+After fast reacquisition the centre may not wander far from the stored code
+phase. We keep the distance d of the centre from hypothesis 0, counted as the
+sum of the window offsets (-2 to +2) of the accepted peaks. A crossing whose
+peak would make abs(d) exceed ``supervisor_acq_reacq.window`` counts as a dwell
+without a crossing, and the centre stays. A fast verify that fails returns the
+next search to bin 0 and block 0. It needs no training dwell unless one of the
+triggers under Training dwells has occurred.
 
 The window follows a peak across the edges of the line where the code allows
 it. Hypotheses k and k + 2P are the same code phase, so when 2P <= 4096 a
@@ -435,12 +488,23 @@ window position that leaves the line continues 2P half-chips inside it::
     w(x) = x - 2P      when x > 4095 and 2P <= 4096
     no hypothesis      otherwise
 
-When 2P divides 4096 this is the wrap modulo 4096. A code of more than 2048
-chips has no alias in the line, because the neighbour of k = 4095 lies in the
-next 4096-half-chip block, so the window is cut there and a peak that drifts
-across an edge fails verify. The engine measures 2P itself as the ``phase`` of
-the last stored step before a stored step with ``phase`` = 0, and forgets it in
-IDLE. After the line fill such a code has wrapped at least once.
+When 2P divides 4096 this is the wrap modulo 4096. The engine measures 2P
+itself as the ``phase`` of the last stored step before a stored step with
+``phase`` = 0, and forgets it at reset and in IDLE. After the line fill such
+a code has wrapped at least once.
+
+A code of more than 2048 chips has no alias in the line, because the neighbour
+of k = 4095 lies in the next 4096-half-chip block. Before every verify dwell of
+such a code, a centre c within 8 half-chips of an edge is moved 64 half-chips
+inside it:
+
+- c > 4087: the replica is delayed by c - 4031 and the centre becomes 4031,
+- c < 8: the replica is advanced by 64 - c and the centre becomes 64.
+
+The slew is kept short because the peak keeps drifting while it runs. The
+window is therefore never cut while a verify follows a peak, whatever block
+the peak lies in. The advance leaves stale chips in the line beyond the new
+ones, and the next dwell waits for 67 stored steps (see Dwell timing).
 
 Slew handshake
 ~~~~~~~~~~~~~~
@@ -518,6 +582,9 @@ Status
    * - ``bin``
      - 6
      - current bin index n
+   * - ``wrap_count``
+     - 16
+     - search restarts after every bin and block, saturating
 
 Fixed-point formats
 -------------------
@@ -566,74 +633,310 @@ Quantization noise budget
 Settings at the design point
 ----------------------------
 
-The first top-level test runs 216 ksym/s Bi-phase-L data at 3.08 Mchip/s with
-a 1023-chip Gold code at 60 dB-Hz. The segment SNR there is 3.6 dB before
-losses and about -1 dB after the average losses of the architecture (0.3 dB
-Doppler, 1.1 dB straddle, 0.2 dB band-limiting, 3 dB data transitions). In
-the first top-level run the peak cell stood about 1.6 times above the floor,
-which is a segment SNR near -2 dB, so we size the dwell for that.
+The acquisition design point is 48.3 dB-Hz with 216 ksym/s Bi-phase-L data at
+3.08 Mchip/s, a 1023-chip Gold code, and up to 60 kHz of carrier Doppler and
+500 Hz/s at a carrier near 2.1 GHz. The second column gives faster settings
+for a strong signal, as in the 60 dB-Hz top-level tests.
 
 .. list-table::
    :header-rows: 1
 
    * - Field
-     - Value
-     - Reason
+     - 48.3 dB-Hz
+     - Strong signal
    * - ``seg_len``
      - 48
-     - A half-symbol is 20.833 MS/s / 432 kHz = 48.225 samples. M = 48 is
-       the largest length below it and differs from it by 0.225 sample, above
-       the 0.05 sample the specification requires, so the transition offset
-       cycles through the segment every 214 half-symbols.
+     - 48
    * - ``dwell_len``
+     - 15000
      - 256
-     - Gives a detection probability of 0.997 at a segment SNR of -2.2 dB
-       with the threshold below (0.75 at 128 segments).
    * - ``energy_shift``
      - 0
-     - The noise mean per segment is about 940 (rms 3.1 LSB), so a cell
-       reaches 2^32 only after 4.5 million segments. No rounding.
+     - 0
    * - ``input_shift``
      - 7
-     - With ``agc_ref`` = 640 the front end holds the noise near 401 LSB rms
-       per rail, which is 3.1 LSB after the shift.
+     - 7
    * - ``thresh_mult``
-     - 87585 (1.3364)
-     - 1e-3 false alarms per dwell at N = 256 over the 2046 distinct cells of
-       a 1023-chip code (threshold table).
+     - 67929 (1.0365)
+     - 85250 (1.3008)
    * - ``floor_shift``
      - 3
-     - Gain 1/8, bias below 8 LSB.
+     - 3
    * - ``verify_a``, ``verify_b``
      - 2, 3
-     - Two crossings out of three dwells.
+     - 2, 3
    * - ``holdin_misses``
+     - 2
      - 4
-     - About 2.4 ms of lost signal before PN lock drops.
-   * - ``bin_step``, ``bin_count``
-     - 0, 1
-     - The code Doppler is at most 92 chip/s at S-band, which slips 0.05
-       chip over a 0.6 ms dwell.
+   * - ``bin_step``
+     - 378302369
+     - 0
+   * - ``bin_count``
+     - 13
+     - 1
    * - ``code_blocks``
      - 1
-     - 2046 half-chips fit in one block.
+     - 1
    * - ``holdin_shift``
      - 10
-     - The despread prompt is the sample times the shaped chip (near 64) over
-       8, so its noise is about 8 times the sample noise. Three more bits of
-       shift give the same requantized level, which keeps H on the scale of
-       the noise floor.
+     - 10
    * - ``holdin_mult``
+     - 257 (1.004)
      - 320 (1.25)
-     - 3e-5 false holds per dwell with noise only at N = 256, and fewer
-       than 4 % missed dwells down to a segment SNR of -4 dB.
 
-At the acquisition design point of 48.3 dB-Hz the segment SNR is about -8 dB
-before losses. The specification takes N = 15,000 segments (36 ms) for a high
-detection probability, and 21 code-rate bins at 5 Mchip/s and an S-band carrier
-for the +-143 chip/s of code Doppler. A bin then spans about 14 chip/s
-(``bin_step`` = 3.76e8 at 5 Mchip/s and at 3.08 Mchip/s alike, since the units
-are half-chips per sample), and 13 bins cover the +-92 chip/s at 3.08 Mchip/s.
+We chose these values as follows.
+
+- A half-symbol is 20.833 MS/s / 432 kHz = 48.225 samples. M = 48 is the
+  largest length below it and differs from it by 0.225 sample, so the
+  transition offset cycles through the segment every 214 half-symbols.
+- The segment SNR at 48.3 dB-Hz is -8.1 dB before losses. The average losses
+  of the architecture (0.3 dB Doppler, 1.1 dB straddle, 0.2 dB band-limiting,
+  3 dB data transitions) and 0.1 dB of requantization leave -12.8 dB. With
+  N = 15,000 (34.6 ms) and the threshold for 1 % false alarms per dwell over
+  the 2046 distinct cells of the code, a Gaussian estimate gives a detection
+  probability per dwell of about 0.97. This is an estimate, not a measurement.
+- ``thresh_mult`` for both columns is the 1 % entry of the analytic table for
+  2046 cells that ``dv/tb/acq_stats`` computes (``+analytic``). That table is
+  known to be high for short dwells, so the strong-signal rate at N = 256 is
+  1 % or less.
+- ``input_shift`` = 7 with ``agc_ref`` = 640 puts the noise at 3.1 LSB rms per
+  rail after the shift. The noise mean per segment is then about 920, so F is
+  about 1.4e7 at N = 15,000, far above the 10^5 that the threshold resolution
+  needs, and no cell comes near 2^32. No energy shift is needed.
+- Verify passes with a probability of about 0.997 at 0.97 per dwell. A noise
+  peak passes verify with a probability near 10^-9, because the five window
+  cells cross at about 5e-6 per dwell each.
+- Two missed hold-in dwells (69 ms) drop PN lock. A dropout of a few
+  milliseconds removes less than 10 % of the signal energy of one hold-in
+  dwell, which keeps it above the threshold.
+- At 60 kHz the code Doppler is 88 chip/s. A quarter-chip slip per 34.6 ms
+  dwell allows 7.2 chip/s of residual, so the bins are 14 chip/s apart
+  (``bin_step`` = 2 x 14 / 20.833e6 x 2^48). Thirteen bins cover
+  +-91 chip/s, which includes the 0.3 chip/s that 500 Hz/s adds during a full
+  search of 0.45 s. The same word serves at 5 Mchip/s, where +-143 chip/s needs
+  21 bins.
+- 2046 half-chips fit in one block.
+- ``holdin_shift`` = 10 gives the despread prompt (sample times the shaped chip
+  over 8) the same requantized noise level as the samples. ``holdin_mult`` =
+  257 assumes that the noise mean of H is 0.968 F (the in-band power fraction
+  of the shaped chip at 3.08 Mchip/s) and that the signal adds 7.3 % at
+  48.3 dB-Hz. The threshold then sits about 4.4 standard deviations from both.
+  Note that this ratio has not been measured, and that an error of 1 % in it
+  moves the margin by 1.3 standard deviations.
+- The strong-signal column keeps the settings with which the first top-level
+  runs acquired at 60 dB-Hz. There the peak cell stood about 1.6 times above
+  the floor, and 1.25 for hold-in gives 3e-5 false holds per dwell with noise
+  only at N = 256.
+
+False alarms and detection
+--------------------------
+
+Model
+~~~~~
+
+The expected false-alarm and detection rates come from a double-precision
+model of the engine, ``dv/models/acq_float``. It takes the stored samples as
+they reach the engine (12-bit I and Q, with no requantization), correlates
+each segment with the ±1 code line at all 4096 hypotheses, adds
+C_I^2 + C_Q^2 over the dwell, and keeps the floor recursion, the training
+dwell and the dwell timing of this note. A dwell detects when its largest
+cell is above m F, where m = ``thresh_mult`` / 65536. Nothing in the model is
+rounded or saturated.
+
+The testbench ``dv/tb/acq_stats`` runs the model beside the engine on the same
+samples, or alone with ``+model_only`` for long Monte Carlo runs. Beside the
+engine it starts each dwell after the decision of the engine, not after its
+own estimate of it, so that both use the same segments. The stimulus
+comes from a baseband generator in the front-end output format, which gives
+12-bit I and Q at 20.833 MS/s with white Gaussian noise of 401 LSB rms per
+rail (the level that ``agc_ref`` = 640 holds) or 284 LSB (3 dB lower). For
+detection it adds the Bi-phase-L, PN-spread carrier at the set C/N0.
+Front-end band-limiting is left out, so the detection figures carry no
+band-limiting loss. Engine and model see identical samples, so their
+comparison is not affected. A stand-in
+for the code generator supplies the prompt replica with the code held, and a
+stand-in for the supervisor sets the receive state. After a detection it
+passes through AGC_SETTLE for four cycles and enters PN_SEARCH again, so no
+verify dwells are run.
+
+Cell correlation
+~~~~~~~~~~~~~~~~
+
+The independent-cell formula of the threshold multiple section fails for
+short dwells. All 4096 coherent sums of a segment are formed from the sums of
+the samples that share a code-line position, and a segment holds only about
+2 M Rc / 20.833 MHz + 1 positions (10 at M = 32 and 15 at M = 48 at
+3.08 Mchip/s). Over N segments the 2046 distinct cells of a 1023-chip code
+therefore depend on about 10 N to 15 N complex values. At N = 4 that is far
+fewer than the cells, the largest cell spreads less than the formula
+assumes, and the formula sets the threshold much too high (m = 3.81 against
+3.12 from the model for 30 % per dwell at M = 32). We take the multiples for
+short dwells from the model by Monte Carlo and use the formula only where N
+times the positions per segment is far above the number of cells.
+
+Threshold table
+~~~~~~~~~~~~~~~
+
+Each Monte Carlo run follows the test procedure. Every enable starts with a
+training dwell and is followed by 200 decision dwells (500 at M = 32), and the
+noise level alternates between 401 and 284 LSB from one enable to the next.
+For a rate p the multiple is the (1 - p) quantile of the largest cell over
+the floor, taken over all decision dwells. With 200,000 dwells the rate at
+that multiple is known to about ±1.3 % of p at 10 % and ±4 % at 1 % (95 %).
+The analytic rows use the formula with 2046 independent cells and an exact
+floor. At N = 256 they agree with the model within its Monte Carlo spread,
+so we use them for the long dwells. Entries are ``thresh_mult`` with m in
+parentheses, for a 1023-chip Gold code at 3.08 Mchip/s and ``floor_shift`` =
+3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - M, N, method (dwells)
+     - 30 % per dwell
+     - 10 % per dwell
+     - 3 % per dwell
+     - 1 % per dwell
+   * - 48, 4, model (200,000)
+     - 220589 (3.3659)
+     - 255635 (3.9007)
+     - 287671 (4.3895)
+     - 313685 (4.7865)
+   * - 32, 4, model (200,000)
+     - 204248 (3.1166)
+     - 241533 (3.6855)
+     - 275813 (4.2086)
+     - 304307 (4.6434)
+   * - 48, 256, model (10,000)
+     - 80652 (1.2307)
+     - 82513 (1.2591)
+     - 84029 (1.2822)
+     - 85314 (1.3018)
+   * - any M, 256, analytic
+     - 81199 (1.2390)
+     - 82657 (1.2612)
+     - 84058 (1.2826)
+     - 85250 (1.3008)
+   * - any M, 8000, analytic
+     - 68189 (1.0405)
+     - 68420 (1.0440)
+     - 68640 (1.0474)
+     - 68826 (1.0502)
+   * - any M, 15000, analytic
+     - 67467 (1.0295)
+     - 67635 (1.0320)
+     - 67794 (1.0345)
+     - 67929 (1.0365)
+
+The rows were made with these commands after ``make tb TB=acq_stats``::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_false_alarm_30.txt +model_only \
+        +thresh_mult=206000 +enables=1000 +seed=9301 +table=0.3,0.1,0.03,0.01
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_false_alarm_10.txt +model_only \
+        +thresh_mult=247000 +enables=400 +seed=9302 +table=0.3,0.1,0.03,0.01
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_false_alarm_30.txt +model_only \
+        +seg_len=48 +dwell_len=256 +thresh_mult=82000 +enables=50 +dwells_per_enable=200 \
+        +seed=9303 +table=0.3,0.1,0.03,0.01
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_detect.txt +analytic=256,8000,15000
+
+Detection model
+~~~~~~~~~~~~~~~
+
+The detection case is 48.3 dB-Hz with M = 50 and N = 8000 (19.2 ms per
+dwell), where the probability is near one half. The symbol rate is
+208.021 ksym/s, so a half-symbol is 50.075 samples, 0.075 sample longer than
+M, and the transition offset takes 667 segments to move through a segment.
+The carrier is 60 kHz off, and the code runs 6.96 chip/s faster than the
+replica (half of a ``bin_step`` of 3.76e8). ``thresh_mult`` = 68826
+is the analytic value for 1 % false alarms per dwell. Over 1000 decision
+dwells the model detects in 446 of them, which is 0.446 (95 % interval 0.416
+to 0.477)::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_detect.txt +model_only \
+        +enables=20 +dwells_per_enable=50 +seed=9401
+
+The same command with ``+enables=10 +seed=9402`` gave 224 of 500 (0.448),
+so the two runs together give 0.447 over 1500 dwells (0.421 to 0.472). The
+tests use 0.446.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+False alarms are counted over every decision dwell from the first one after
+each enable, and detections over every dwell whose maximum crossed the
+threshold. Intervals are 95 % Wilson intervals. Besides its rate, a test
+checks that training dwells never detect, that every detection agrees with
+the peak and threshold in the status, and that the RTL threshold of the first
+dwell after an enable stays within 25 % of the scale, against the model on
+the same noise, of the last dwell of that enable. A floor kept across the
+3 dB level step between enables would be off by a factor of two. The paired
+column counts the dwells in which the engine and the model on the same
+samples made the same decision.
+
+A false-alarm test passes when its interval lies within ±20 % of the
+programmed rate. A detection share of ``make test`` holds a training dwell
+and six decision dwells (45 million cycles, about 5.5 minutes at the 138,000
+cycles/s that the engine alone simulates on one core), which cannot resolve
+±5 points, so it passes when its interval reaches the model ±5
+points. It also requires the engine and the model to find the same peak,
+within two half-chips, in every dwell where both detect. ``detect_pooled``
+pools the shares of the same run and fails if any share failed. The release
+list pools eight runs of 150 dwells (about two hours each on one core), and
+there the pooled interval must lie within the model ±5 points. With 1200
+dwells the interval is ±2.8 points wide, so the release check holds only if
+the engine is within about 2 points of the model. The model figure itself
+carries ±3 points from its 1000 dwells and needs a longer model run before
+the release comparison is meaningful.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Setting
+     - Dwells
+     - Measured (interval)
+     - Target
+     - Paired
+   * - ``acq_stats.false_alarm_30``
+     - M 48, N 4, 220589
+     - 1600
+     - 0.310 (0.288 to 0.333)
+     - 0.24 to 0.36
+     - 1482 of 1600
+   * - ``acq_stats.false_alarm_10``
+     - M 32, N 4, 241533
+     - 6000
+     - 0.101 (0.094 to 0.109)
+     - 0.08 to 0.12
+     - 5817 of 6000
+   * - ``acq_stats.detect_share_1`` to ``_4``
+     - 48.3 dB-Hz, M 50, N 8000, 68826
+     - 6 each
+     - 4, 5, 1 and 0 detections
+     - interval reaches 0.396 to 0.496
+     - 24 of 24
+   * - ``acq_stats.detect_pooled``
+     - as above
+     - 24
+     - 0.417 (0.245 to 0.612)
+     - 0.396 to 0.496
+     - 24 of 24
+
+Share 4 detected in none of its six dwells, and the model on the same samples
+did not detect either. Such a share fails about 4 % of the time when the
+rate is 0.446, and more often in practice, since neighbouring dwells share
+nearly the same straddle and transition offset. Both it and
+``detect_pooled`` are kept as known failures. The pooled 24 dwells cannot
+hold the ±5 point tolerance. The release runs are needed for that.
+
+The release list (``make release``) has not been run as a whole. Its
+``false_alarm_3`` case was run once on its own (M 32, N 4, ``thresh_mult``
+275813) and gave 883 false alarms in 30,000 dwells, 0.0294 (0.0276 to
+0.0314) against limits of 0.024 to 0.036, with 29,650 paired dwells in
+agreement. Its ``false_alarm_1`` case (``thresh_mult`` 304307) gave 556 in
+60,000 dwells, 0.0093 (0.0085 to 0.0101) against 0.008 to 0.012, with 59,765
+in agreement. Both passed. The eight detection runs and their pooled check
+have not been run.
 
 Memories
 --------
@@ -676,9 +979,21 @@ The bound checker ``apd_acq_checker`` asserts:
 - a segment energy stays within its bound for the energy shift, and a cell
   that is added to equals the old cell plus the energy or saturates,
 - a slew request holds its payload until accepted, is never raised while a
-  slew is in progress, and is always a delay,
+  slew is in progress, is never for zero half-chips, and advances by at most
+  64 half-chips,
+- no slew is accepted and the code-rate bin does not change while a dwell
+  collects its segments, so a dwell never mixes two code alignments,
 - a detection is above the threshold in use,
 - no detection is reported from a training dwell.
+
+At the top level ``apd_acq_rule_checker`` asserts the rule on M and the
+symbol rate (see M and the symbol rate).
+
+The replay checks above cover the boundaries between passes, between
+segments and between dwells, because the replay runs the same way whether a
+segment belongs to a dwell or not. A dwell abandoned by a state change drops
+its segments as described under Dwell timing. Slews and bin changes happen
+only between dwells.
 
 Verification status
 -------------------
@@ -727,13 +1042,71 @@ bound checker and from random initial state.
        its acceptance: no verified pulse, one slew, the next search dwells
        only after the slew and finds the remaining delay
 
+The unit testbench ``dv/tb/acq`` drives the engine with the code generator
+model (``dv/models/codegen_model``) as its replica source and a signal whose
+code position is kept apart from the replica slews, so every slew can be
+checked against the known stimulus delay. The bit-true model
+``dv/models/acq_model`` computes every cell, and the bench checks each
+register-file write cell for cell, each read before an add, and the peak,
+threshold, floor, crossing count, bin and restart count of every dwell. It
+also predicts every event pulse and slew request. All tests run with the bound
+checker and from random initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``detect``, ``detect_far``, ``m32``, ``m64_clamped``
+     - search, verify and the slew onto delays of 700, 3001, 4094 and 1
+       half-chips, with residual carrier, M of 32 and a clamped 100, energy
+       shift and input clamping
+   * - ``noise_only``
+     - false alarms that fail verify, and search resuming four times
+   * - ``bins``, ``code_blocks``
+     - the bin order and offsets, 4096-half-chip block slews, and the search
+       restart with its pulse and ``wrap_count``
+   * - ``bins_restart``
+     - false alarms in bins other than 0: verify holds the bin, search resumes
+       at the next position, and a search after IDLE starts at bin 0
+   * - ``restart``, ``reset_mid_dwell``, ``training_triggers``
+     - a training dwell after an enable, after a reset in mid-dwell, and after
+       each change of M, dwell length, energy shift and input shift, and none
+       after a change of the threshold multiple or floor gain (six in all)
+   * - ``doppler_60khz_m64``
+     - detection, verify and slew with 60 kHz of residual carrier at M = 64
+   * - ``code_doppler``, ``window_wrap``, ``window_wrap_2047``
+     - verify following a drifting peak, across the low edge of a 2048-chip
+       code and across the high edge of a 2047-chip code (hypothesis 4096
+       read as 2)
+   * - ``verify_max_drift``
+     - a code drift of half a half-chip per dwell, the most the bins leave,
+       followed through five verify dwells
+   * - ``long_code_high_edge``, ``long_code_low_edge``
+     - a 5000-chip code in three blocks with the peak two half-chips inside an
+       edge of a block and drifting across it during a five-dwell verify: the
+       recentre slew (a delay or an advance), five crossings, and a final slew
+       within one half-chip of the stimulus delay at its acceptance
+   * - ``holdin``, ``holdin_margin``
+     - hold-in at two prompt levels and PN loss after a fade
+   * - ``fast_reacq_inside``, ``fast_reacq_outside``
+     - fast reacquisition after PN loss with the code moved by 1 or 2
+       half-chips and a window of 2 or 1: a pass with no training dwell, or
+       crossings outside the window rejected and a failed verify
+   * - ``random_1`` to ``random_6``
+     - settings, code, delay, rate offset and signal level drawn from the seed
+
+Both long-code cases were also run on the design before the recentre, with
+the bench and model of that design. Verify failed in both, as the window lost
+the peak at the block edge.
+
 The top-level test ``top_chain_60dbhz`` with the register reset values (N =
 128, ``thresh_mult`` = 87585) reached DATA_VALID after 17.6 ms and passed.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
 elaborates it with no latch, loop or undriven net. Not yet run: detection and
-false-alarm statistics (the threshold table is computed, not measured), and
-the training triggers by M and the shifts.
+false-alarm statistics at the design-point dwell length, and a fast
+reacquisition at the top level.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

@@ -19,6 +19,8 @@ module apd_acq_checker
     input logic                          slew_busy,
     input logic                          detect,
     input logic                          training,
+    input logic                          dwell_open,
+    input logic signed [           35:0] rate_bin,
     input acq_status_t                   status
 );
 
@@ -86,9 +88,23 @@ module apd_acq_checker
   assert property ($rose(slew.valid) |-> !slew_busy)
   else $error("slew requested while a slew is in progress");
 
-  a_slew_delay :
-  assert property (slew.valid |-> !slew.advance && (slew.count != '0))
-  else $error("slew request is not a delay of at least one half-chip");
+  a_slew_nonzero :
+  assert property (slew.valid |-> slew.count != '0)
+  else $error("slew request of zero half-chips");
+
+  a_slew_advance_bound :
+  assert property (slew.valid && slew.advance |-> slew.count <= 13'(apd_acq_pkg::RecentreDepth))
+  else $error("advance of %0d half-chips, more than a verify recentre", slew.count);
+
+  // DWELL INTEGRITY
+  // A slew or a bin change inside a dwell would mix two code alignments in its cells
+  a_dwell_no_slew :
+  assert property (dwell_open |-> !(slew.valid && !slew_busy))
+  else $error("slew accepted while a dwell collects segments");
+
+  a_dwell_bin_held :
+  assert property (dwell_open && $past(dwell_open) |-> $stable(rate_bin))
+  else $error("code-rate bin changed inside a dwell");
 
   // DETECTION
   a_no_training_detect :
@@ -182,6 +198,8 @@ bind apd_acq apd_acq_checker u_acq_checker (
     .slew_busy    (codegen_acq_slew_busy),
     .detect       (acq_supervisor_detect),
     .training     (ctrl_status_training),
+    .dwell_open   (ctrl_dwell_open),
+    .rate_bin     (acq_codegen_bin),
     .status       (acq_hostif_status)
 );
 
@@ -197,4 +215,52 @@ bind apd_acq_lane apd_acq_lane_checker u_lane_checker (
     .cell_old_low (rd_data[31:0]),
     .cell_old_high(old_high_q),
     .cell_value   (cell_q)
+);
+
+// Segment length against the half-symbol length, at the top level where both settings are seen.
+module apd_acq_rule_checker
+  import apd_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input rx_state_e                     state,
+    input logic      [  SegLenWidth-1:0] seg_len,
+    input logic      [HsymRateWidth-1:0] hsym_rate
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // |M - 2^32 / r| >= 0.05 is tested as 20 |M r - 2^32| >= r, with M clamped like the engine
+  logic        [SegLenWidth-1:0] length;
+  logic signed [           47:0] excess;
+  logic        [           47:0] distance;
+
+  always_comb begin
+    length = seg_len;
+    if (length < SegLenWidth'(SegLenMin)) length = SegLenWidth'(SegLenMin);
+    if (length > SegLenWidth'(SegLenMax)) length = SegLenWidth'(SegLenMax);
+    excess   = $signed(48'(length) * 48'(hsym_rate)) - $signed(48'(1) << 32);
+    distance = excess < 0 ? 48'(-excess) : 48'(excess);
+  end
+
+  a_segment_not_frozen :
+  assert property ((state == RxPnSearch) || (state == RxPnVerify) |-> distance * 48'd20 >= 48'(
+      hsym_rate
+  ))
+  else
+    $error(
+        "M = %0d is within 0.05 sample of the half-symbol length (hsym_rate %0d)", length, hsym_rate
+    );
+
+endmodule
+
+bind apd_top apd_acq_rule_checker u_acq_rule_checker (
+    .clk      (clk),
+    .rst_n    (chain_rst_n),
+    .state    (supervisor_chain_ctrl.state),
+    .seg_len  (hostif_acq_cfg.seg_len),
+    .hsym_rate(hostif_symsync_cfg.hsym_rate)
 );

@@ -32,11 +32,12 @@ void AcqModel::stored_sample(int32_t re, int32_t im, int prompt, bool step, uint
   if (segment_fill_ == 0) {
     uint32_t length = config_.seg_len;
     current_length_ = length < 32 ? 32 : (length > 64 ? 64 : length);
+    current_shift_ = config_.input_shift;
     segment_first_sample_.push_back(sample_i_.size());
     segment_start_cycle_.push_back(cycle);
   }
-  sample_i_.push_back(static_cast<int8_t>(acq_requantize(re, config_.input_shift)));
-  sample_q_.push_back(static_cast<int8_t>(acq_requantize(im, config_.input_shift)));
+  sample_i_.push_back(static_cast<int8_t>(acq_requantize(re, current_shift_)));
+  sample_q_.push_back(static_cast<int8_t>(acq_requantize(im, current_shift_)));
   if (step) code_line_.push_back(static_cast<uint8_t>(prompt));
   steps_upto_.push_back(static_cast<uint32_t>(code_line_.size()));
   if (++segment_fill_ == current_length_) {

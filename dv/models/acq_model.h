@@ -58,6 +58,9 @@ class AcqModel {
  public:
   explicit AcqModel(const AcqConfig &config) : config_(config), cells_(kHypotheses, 0) {}
 
+  // Settings change between dwells, as the host does through the shadow registers
+  void set_config(const AcqConfig &config) { config_ = config; }
+
   // A replica word with valid set and slewing clear
   void stored_sample(int32_t re, int32_t im, int prompt, bool step, uint32_t phase, uint64_t cycle);
 
@@ -97,6 +100,7 @@ class AcqModel {
   std::vector<uint8_t> code_line_;    // c
   uint32_t segment_fill_ = 0;
   uint32_t current_length_ = 0;
+  uint32_t current_shift_ = 0;  // input shift, taken at the first sample of a segment
   std::vector<uint64_t> segment_end_;
   std::vector<uint64_t> segment_first_sample_;
   std::vector<uint64_t> segment_start_cycle_;

@@ -9,6 +9,7 @@ module apd_acq
     input  prompt_t                           carrier_acq_prompt,
     input  acq_cfg_t                          hostif_acq_cfg,
     input  sup_ctrl_t                         supervisor_acq_ctrl,
+    input  reacq_t                            supervisor_acq_reacq,
     input  logic                              codegen_acq_slew_busy,
     output slew_t                             acq_codegen_slew,
     output logic signed [CodeOffsetWidth-1:0] acq_codegen_bin,
@@ -41,6 +42,7 @@ module apd_acq
   // Observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               ctrl_status_training;
+  logic                               ctrl_dwell_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SEGMENT BUFFER AND REPLAY
@@ -94,6 +96,7 @@ module apd_acq
       .rst_n                     (rst_n),
       .hostif_acq_cfg            (hostif_acq_cfg),
       .supervisor_acq_ctrl       (supervisor_acq_ctrl),
+      .supervisor_acq_reacq      (supervisor_acq_reacq),
       .codegen_acq_slew_busy     (codegen_acq_slew_busy),
       .segment_ctrl_start        (segment_ctrl_start),
       .segment_ctrl_step         (segment_ctrl_step),
@@ -113,6 +116,7 @@ module apd_acq
       .acq_supervisor_verify_fail(acq_supervisor_verify_fail),
       .acq_supervisor_search_wrap(acq_supervisor_search_wrap),
       .ctrl_status_training      (ctrl_status_training),
+      .ctrl_dwell_open           (ctrl_dwell_open),
       .ctrl_status               (acq_hostif_status)
   );
 

@@ -9,6 +9,8 @@ module apd_acq_ctrl
     /* verilator lint_off UNUSEDSIGNAL */
     input  acq_cfg_t                            hostif_acq_cfg,
     input  sup_ctrl_t                           supervisor_acq_ctrl,
+    // Only the window is used here, the coast and Doppler fields belong to other blocks
+    input  reacq_t                              supervisor_acq_reacq,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                codegen_acq_slew_busy,
     input  logic                                segment_ctrl_start,
@@ -29,6 +31,7 @@ module apd_acq_ctrl
     output logic                                acq_supervisor_verify_fail,
     output logic                                acq_supervisor_search_wrap,
     output logic                                ctrl_status_training,
+    output logic                                ctrl_dwell_open,
     output acq_status_t                         ctrl_status
 );
 
@@ -111,6 +114,7 @@ module apd_acq_ctrl
   logic                              training_q;
   logic                              resume_q;
   logic                              slew_verified_q;
+  logic                              slew_advance_q;
   logic          [    SlewWidth-1:0] slew_count_q;
   logic          [              4:0] verify_done_q;
   logic          [              4:0] verify_hits_q;
@@ -159,10 +163,11 @@ module apd_acq_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_phase_q   <= '0;
+      step_phase_q   <= '1;
       period_short_q <= 1'b0;
       period_q       <= '0;
     end else if (supervisor_acq_ctrl.state == RxIdle) begin
+      step_phase_q   <= '1;
       period_short_q <= 1'b0;
     end else if (segment_ctrl_step) begin
       step_phase_q <= segment_ctrl_phase;
@@ -175,7 +180,8 @@ module apd_acq_ctrl
 
   // CODE LINE FILL
   // The code generator restarts its code in IDLE, so the line holds stale chips until 4096 new
-  // half-chips have been stored. No dwell starts before that.
+  // half-chips have been stored. No dwell starts before that. An advance skips half-chips, but
+  // only a verify recentre advances, and its window needs no more than RefillSteps new ones.
   logic [AcqHypWidth:0] line_fill_q;
   logic                 line_full;
 
@@ -186,6 +192,8 @@ module apd_acq_ctrl
       line_fill_q <= '0;
     end else if (supervisor_acq_ctrl.state == RxIdle) begin
       line_fill_q <= '0;
+    end else if (slew_accept && acq_codegen_slew.advance) begin
+      line_fill_q <= (AcqHypWidth + 1)'(AcqHypotheses - RefillSteps);
     end else if (segment_ctrl_step && !line_full) begin
       line_fill_q <= line_fill_q + 1'b1;
     end
@@ -360,7 +368,7 @@ module apd_acq_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
-    end else if (ctrl_q == CtrlVerifyCheck) begin
+    end else if (dwell_start) begin
       window_q <= window_next;
     end
   end
@@ -368,10 +376,12 @@ module apd_acq_ctrl
   assign ctrl_energy_window = window_q;
 
   // SEARCH POSITION AND CODE-RATE BIN
+  localparam int unsigned BlockWidth = $bits(hostif_acq_cfg.code_blocks);
+
   logic        [   RateBinWidth-1:0] cfg_bin_count;
-  logic        [                7:0] cfg_blocks;
+  logic        [     BlockWidth-1:0] cfg_blocks;
   logic        [   RateBinWidth-1:0] bin_q;
-  logic        [                7:0] block_q;
+  logic        [     BlockWidth-1:0] block_q;
   logic signed [CodeOffsetWidth-1:0] bin_magnitude_q;
   logic signed [CodeOffsetWidth-1:0] bin_offset_q;
   logic signed [CodeOffsetWidth-1:0] bin_magnitude_next;
@@ -382,7 +392,8 @@ module apd_acq_ctrl
 
   assign cfg_bin_count = (hostif_acq_cfg.bin_count == '0) ? RateBinWidth'(1)
       : hostif_acq_cfg.bin_count;
-  assign cfg_blocks = (hostif_acq_cfg.code_blocks == '0) ? 8'd1 : hostif_acq_cfg.code_blocks;
+  assign cfg_blocks = (hostif_acq_cfg.code_blocks == '0) ? BlockWidth'(1)
+      : hostif_acq_cfg.code_blocks;
   assign block_wrap = (block_q >= cfg_blocks - 1'b1);
   assign bin_wrap = block_wrap && (bin_q >= cfg_bin_count - 1'b1);
 
@@ -424,6 +435,56 @@ module apd_acq_ctrl
   end
 
   assign acq_codegen_bin = bin_offset_q;
+
+  // VERIFY RECENTRE
+  // A code longer than the line has no alias of a hypothesis next to an edge, so a centre near an
+  // edge is moved RecentreDepth half-chips inside it before the next verify dwell. The slew is kept
+  // short because the peak goes on drifting while it runs.
+  logic                   recentre;
+  logic                   recentre_advance;
+  logic [AcqHypWidth-1:0] recentre_target;
+  logic [AcqHypWidth-1:0] recentre_count;
+
+  assign recentre = !period_short_q && ((centre_q < AcqHypWidth'(RecentreGuard))
+      || (centre_q > AcqHypWidth'(AcqHypotheses - 1 - RecentreGuard)));
+  assign recentre_advance = (centre_q < AcqHypWidth'(RecentreGuard));
+  assign recentre_target = recentre_advance ? AcqHypWidth'(RecentreDepth)
+      : AcqHypWidth'(AcqHypotheses - 1 - RecentreDepth);
+  assign recentre_count = recentre_advance ? recentre_target - centre_q : centre_q - recentre_target;
+
+  // A search that resumes after a failed verify takes back the net delay of the recentres, so
+  // that its blocks stay on the 4096-half-chip grid. A net advance only repeats a few hypotheses.
+  logic signed [AcqHypWidth+1:0] recentre_offset_q;
+  logic        [  SlewWidth-1:0] resume_slew;
+
+  assign resume_slew = (recentre_offset_q > 0)
+      ? SlewWidth'(BlockSlew) - SlewWidth'(recentre_offset_q) : SlewWidth'(BlockSlew);
+
+  // FAST VERIFY WINDOW
+  // A verify after fast reacquisition counts a crossing only while the centre stays within the
+  // programmed window of the stored code phase. The centre moves by the offset of the peak inside
+  // the five-hypothesis window, so recentres and aliases do not change the distance.
+  localparam int unsigned DriftWidth = ReacqWindowWidth + 2;
+
+  logic                         fast_q;
+  logic signed [DriftWidth-1:0] drift_q;
+  logic signed [DriftWidth-1:0] drift_next;
+  logic signed [DriftWidth-1:0] drift_magnitude;
+  logic                         verify_hit;
+
+  always_comb begin
+    drift_next = drift_q;
+    for (int offset = 0; offset < WindowSize; offset++) begin
+      if (window_q[offset].valid && (window_q[offset].index == result_q.index)) begin
+        drift_next = drift_q + DriftWidth'(offset - VerifyWindow);
+      end
+    end
+    drift_magnitude = (drift_next < 0) ? -drift_next : drift_next;
+  end
+
+  assign verify_hit = detect_q && (!fast_q || (drift_magnitude <= $signed(
+      {2'b00, supervisor_acq_reacq.window}
+  )));
 
   // CONTROL SEQUENCE
   logic verify_pass;
@@ -467,28 +528,43 @@ module apd_acq_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_q          <= CtrlIdle;
-      resume_q        <= 1'b0;
-      slew_verified_q <= 1'b0;
-      slew_count_q    <= '0;
-      verify_done_q   <= '0;
-      verify_hits_q   <= '0;
-      centre_q        <= '0;
+      ctrl_q            <= CtrlIdle;
+      resume_q          <= 1'b0;
+      slew_verified_q   <= 1'b0;
+      slew_advance_q    <= 1'b0;
+      slew_count_q      <= '0;
+      recentre_offset_q <= '0;
+      fast_q            <= 1'b0;
+      drift_q           <= '0;
+      verify_done_q     <= '0;
+      verify_hits_q     <= '0;
+      centre_q          <= '0;
     end else if (restart) begin
       unique case (mode)
         ModeSearch: begin
-          resume_q        <= 1'b0;
+          resume_q <= 1'b0;
           slew_verified_q <= 1'b0;
-          slew_count_q    <= SlewWidth'(BlockSlew);
-          ctrl_q          <= (resume_q && (cfg_blocks > 8'd1)) ? CtrlSlewRequest : CtrlArm;
+          slew_advance_q <= 1'b0;
+          slew_count_q <= resume_slew;
+          recentre_offset_q <= '0;
+          ctrl_q <= (resume_q && (cfg_blocks > BlockWidth'(1)) && (resume_slew != '0))
+              ? CtrlSlewRequest : CtrlArm;
         end
         ModeVerify: begin
           verify_done_q <= '0;
           verify_hits_q <= '0;
+          recentre_offset_q <= '0;
+          fast_q <= supervisor_acq_ctrl.fast_reacq;
+          drift_q <= '0;
           if (supervisor_acq_ctrl.fast_reacq) begin
             centre_q <= '0;
           end
           ctrl_q <= CtrlVerifyCheck;
+        end
+        ModeIdle: begin
+          resume_q <= 1'b0;
+          recentre_offset_q <= '0;
+          ctrl_q <= CtrlIdle;
         end
         default: ctrl_q <= CtrlIdle;
       endcase
@@ -520,14 +596,16 @@ module apd_acq_ctrl
               ctrl_q   <= CtrlHold;
             end else begin
               slew_verified_q <= 1'b0;
+              slew_advance_q  <= 1'b0;
               slew_count_q    <= SlewWidth'(BlockSlew);
-              ctrl_q          <= (cfg_blocks > 8'd1) ? CtrlSlewRequest : CtrlArm;
+              ctrl_q          <= (cfg_blocks > BlockWidth'(1)) ? CtrlSlewRequest : CtrlArm;
             end
           end else begin
             verify_done_q <= verify_done_q + 1'b1;
-            if (detect_q) begin
+            if (verify_hit) begin
               verify_hits_q <= verify_hits_q + 1'b1;
               centre_q      <= result_q.index;
+              drift_q       <= drift_next;
             end
             ctrl_q <= CtrlVerifyCheck;
           end
@@ -535,11 +613,23 @@ module apd_acq_ctrl
         CtrlVerifyCheck: begin
           if (verify_pass) begin
             slew_verified_q <= 1'b1;
+            slew_advance_q  <= 1'b0;
             slew_count_q    <= SlewWidth'(centre_q);
             ctrl_q          <= (centre_q == '0) ? CtrlHold : CtrlSlewRequest;
           end else if (verify_fail) begin
-            resume_q <= 1'b1;
+            resume_q <= !fast_q;
             ctrl_q   <= CtrlHold;
+          end else if (recentre) begin
+            slew_verified_q <= 1'b0;
+            slew_advance_q  <= recentre_advance;
+            slew_count_q    <= SlewWidth'(recentre_count);
+            centre_q        <= recentre_target;
+            ctrl_q          <= CtrlSlewRequest;
+            if (recentre_advance) begin
+              recentre_offset_q <= recentre_offset_q - (AcqHypWidth + 2)'(recentre_count);
+            end else begin
+              recentre_offset_q <= recentre_offset_q + (AcqHypWidth + 2)'(recentre_count);
+            end
           end else begin
             ctrl_q <= CtrlArm;
           end
@@ -584,7 +674,7 @@ module apd_acq_ctrl
   always_comb begin
     acq_codegen_slew         = '0;
     acq_codegen_slew.valid   = (ctrl_q == CtrlSlewRequest) && !slew_flight_q;
-    acq_codegen_slew.advance = 1'b0;
+    acq_codegen_slew.advance = slew_advance_q;
     acq_codegen_slew.count   = slew_count_q;
   end
 
@@ -606,6 +696,7 @@ module apd_acq_ctrl
   // STATUS
   logic [15:0] dwell_count_q;
   logic [15:0] detect_count_q;
+  logic [15:0] wrap_count_q;
   logic        dwell_decided;
 
   assign dwell_decided = !restart && (ctrl_q == CtrlDecide);
@@ -624,6 +715,14 @@ module apd_acq_ctrl
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrap_count_q <= '0;
+    end else if (event_search_wrap && (wrap_count_q != '1)) begin
+      wrap_count_q <= wrap_count_q + 1'b1;
+    end
+  end
+
   always_comb begin
     ctrl_status              = '0;
     ctrl_status.peak_index   = result_q.index;
@@ -634,8 +733,10 @@ module apd_acq_ctrl
     ctrl_status.dwell_count  = dwell_count_q;
     ctrl_status.detect_count = detect_count_q;
     ctrl_status.bin          = bin_q;
+    ctrl_status.wrap_count   = wrap_count_q;
   end
 
   assign ctrl_status_training = training_q;
+  assign ctrl_dwell_open = !restart && ((ctrl_q == CtrlRun) || (ctrl_q == CtrlWait));
 
 endmodule

@@ -40,6 +40,9 @@ package apd_acq_pkg;
   localparam int unsigned ThreshFracWidth = 16;
   localparam int unsigned DwellIdWidth = 2;
   localparam int unsigned BlockSlew = 4096;
+  localparam int unsigned RecentreGuard = 8;  // half-chips from a line edge
+  localparam int unsigned RecentreDepth = 64;
+  localparam int unsigned RefillSteps = RecentreDepth + VerifyWindow + 1;
   localparam int unsigned HoldinPieceMax = 48;
 
   typedef struct packed {

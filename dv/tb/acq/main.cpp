@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <set>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -81,6 +82,10 @@ int main(int argc, char **argv) {
   VerilatedContext context;
   context.commandArgs(argc, argv);
   CaseFile cases = load_case(context);
+  if (cases.unsigned_integer("fast_reacq", 0)) {
+    const char *enable[] = {"+fast_reacq_port"};
+    context.commandArgsAdd(1, enable);
+  }
 
   // CASE SETTINGS
   AcqConfig config;
@@ -115,13 +120,13 @@ int main(int argc, char **argv) {
   const uint64_t cycles = cases.unsigned_integer("cycles", 400000);
   const uint64_t idle_cycles = cases.unsigned_integer("idle_cycles", 200);
   const uint64_t settle_cycles = cases.unsigned_integer("settle_cycles", 0);  // AGC_SETTLE fills the code line
-  const int64_t code_delay = cases.integer("code_delay", 0);  // half-chips
-  const int64_t signal_rate_offset = cases.integer("signal_rate_offset", 0);  // code rate of the signal, 2^-48
-  const double amplitude = cases.real("amplitude", 0.0);        // baseband LSB per rail
-  const double noise_sigma = cases.real("noise_sigma", 40.0);
+  int64_t code_delay = cases.integer("code_delay", 0);  // half-chips
+  int64_t signal_rate_offset = cases.integer("signal_rate_offset", 0);  // code rate of the signal, 2^-48
+  double amplitude = cases.real("amplitude", 0.0);        // baseband LSB per rail
+  double noise_sigma = cases.real("noise_sigma", 40.0);
   const double frequency = cases.real("frequency", 0.0);        // residual carrier, Hz
   const bool expect_lock = cases.integer("expect_verified", 0) != 0;
-  const uint64_t search_entries = cases.unsigned_integer("search_entries", 1);
+  uint64_t search_entries = cases.unsigned_integer("search_entries", 1);
   const uint64_t restart_after = cases.unsigned_integer("restart_after_dwells", 0);  // IDLE pulse after this many
   const uint64_t reset_after = cases.unsigned_integer("reset_after_dwells", 0);      // reset in the next dwell
   const uint64_t reset_delay = cases.unsigned_integer("reset_delay", 3000);          // cycles after the decision
@@ -129,6 +134,75 @@ int main(int argc, char **argv) {
   const double holdin_amplitude = cases.real("holdin_amplitude", 0.0);  // despread prompt, LSB per rail
   const double holdin_noise = cases.real("holdin_noise", 0.0);
   const uint64_t fade_after = cases.unsigned_integer("fade_after_dwells", 0);  // hold-in dwells before the fade
+  const int64_t expect_training = cases.integer("expect_training_dwells", -1);
+  // Fast reacquisition after the first PN loss: the code jumps and verify starts at hypothesis 0
+  uint64_t fast_entries = cases.unsigned_integer("fast_reacq", 0);
+  const int64_t fast_jump = cases.integer("fast_jump", 0);                    // half-chips at the loss
+  const uint32_t fast_window = static_cast<uint32_t>(cases.unsigned_integer("fast_window", 4));
+  const int64_t expect_fast_rejects = cases.integer("expect_fast_rejects_min", -1);
+
+  // RANDOM CONFIGURATION
+  // Settings and stimulus drawn from the case seed. The model decides every outcome, so no event is
+  // expected in advance.
+  if (cases.integer("random_config", 0)) {
+    RandomSource draw(cases.unsigned_integer("seed", 1) * 7919 + 17);
+    const int64_t lengths[] = {20, 32, 33, 40, 47, 48, 49, 56, 63, 64, 100};
+    config.seg_len = static_cast<uint32_t>(lengths[draw.below(11)]);
+    config.dwell_len = static_cast<uint32_t>(draw.range(0, 6));
+    config.input_shift = static_cast<uint32_t>(draw.range(2, 5));
+    config.energy_shift = static_cast<uint32_t>(draw.range(0, 4));
+    config.floor_shift = static_cast<uint32_t>(draw.range(0, 4));
+    config.thresh_mult = static_cast<uint32_t>(draw.range(160000, 400000));
+    config.verify_a = static_cast<uint32_t>(draw.range(1, 3));
+    config.verify_b = static_cast<uint32_t>(draw.range(config.verify_a, 4));
+    config.bin_count = static_cast<uint32_t>(draw.range(0, 4));
+    config.bin_step = draw.range(-1000000000, 1000000000);
+    config.code_blocks = static_cast<uint32_t>(draw.range(1, 2));
+    code.chip_rate = static_cast<uint64_t>(
+        std::llround(2.0 * (2.5e6 + 2.5e6 * draw.uniform()) / kBasebandRate * 281474976710656.0));
+    const uint64_t family = draw.below(3);
+    if (family == 1) {
+      code.lfsr1_len = 10;
+      code.lfsr1_taps = 0x402;
+      code.lfsr1_init = static_cast<uint32_t>(draw.range(1, 0x7ff));
+      code.gold = false;
+      code.period = static_cast<uint32_t>(draw.range(1500, 2047));
+    } else if (family == 2) {
+      code.lfsr1_len = 12;
+      code.lfsr1_taps = 0x100d;
+      code.lfsr1_init = static_cast<uint32_t>(draw.range(1, 0x1fff));
+      code.gold = false;
+      code.period = static_cast<uint32_t>(draw.range(2100, 4000));
+    }
+    code_delay = draw.range(0, 4095);
+    signal_rate_offset = draw.range(-100000000000, 100000000000);
+    amplitude = draw.below(4) ? 20.0 + 20.0 * draw.uniform() : 0.0;
+    noise_sigma = 30.0 + 20.0 * draw.uniform();
+    search_entries = 3;
+    std::printf("random configuration: M %u N %u input shift %u energy shift %u floor shift %u mult %u verify %u of "
+                "%u bins %u step %lld blocks %u chip rate word %llu period %u gold %d delay %lld rate offset %lld "
+                "amplitude %.1f noise %.1f\n",
+                config.seg_len, config.dwell_len, config.input_shift, config.energy_shift, config.floor_shift,
+                config.thresh_mult, config.verify_a, config.verify_b, config.bin_count, (long long)config.bin_step,
+                config.code_blocks, (unsigned long long)code.chip_rate, code.period, code.gold, (long long)code_delay,
+                (long long)signal_rate_offset, amplitude, noise_sigma);
+  }
+
+  // Setting changes at dwell decisions, "change<n> DWELLS FIELD VALUE"
+  struct Change {
+    uint64_t dwells;
+    std::string field;
+    uint64_t value;
+  };
+  std::vector<Change> changes;
+  for (int n = 1; cases.has("change" + std::to_string(n)); ++n) {
+    std::istringstream fields(cases.text("change" + std::to_string(n)));
+    Change change;
+    std::string value;
+    fields >> change.dwells >> change.field >> value;
+    change.value = static_cast<uint64_t>(CaseFile::parse_integer(value));
+    changes.push_back(change);
+  }
   RandomSource random(seed);
 
   std::printf("case %s seed %llu cycles %llu M %u N %u shift %u/%u mult %u code delay %lld amplitude %.1f "
@@ -180,6 +254,14 @@ int main(int argc, char **argv) {
   int verify_centre = 0;
   uint32_t verify_dwells = 0, verify_crossings = 0;
   uint32_t search_bin = 0, search_block = 0;
+  bool search_resume = false;     // the next search entry follows a failed verify
+  int64_t recentre_offset = 0;    // net delay of the verify recentres since the search position
+  uint64_t training_dwells = 0, recentres = 0, decided_dwells = 0;
+  uint64_t status_wraps = 0;  // search restarts since the last reset
+  bool fast_mode = false, fast_pending = false;
+  int64_t fast_drift = 0;
+  uint64_t fast_rejects = 0;
+  std::vector<uint32_t> expected_bins;
   int last_used_segment = -1;
   std::map<int, bool> segment_first;  // segments seen in writes, and whether they loaded
   bool reset_pending = false;
@@ -190,9 +272,14 @@ int main(int argc, char **argv) {
   uint64_t steps_since_restart = 0, line_ready = UINT64_MAX;  // 4096 steps after a restart
   bool busy_before = false;
   int expected_slew = -1;
+  bool expected_advance = false;
   std::vector<int> verified_slews;
   bool aligned_seen = false;
   int64_t aligned_residual = 0;  // code delay left after the verify slew
+  bool final_slew_expected = false;
+  int64_t final_slew_error = 0;         // requested delay less the stimulus delay at the acceptance
+  uint64_t final_slew_samples = 0;      // samples from the acceptance to the verified pulse
+  bool final_slew_running = false;
   std::deque<int64_t> sample_positions;  // signal position of each sample on its way through the replica
   int64_t word_position = 0;             // signal position of the newest replica word
   uint64_t detect_pulses = 0, verified_pulses = 0, fail_pulses = 0, wrap_pulses = 0, expected_wraps = 0;
@@ -219,7 +306,9 @@ int main(int argc, char **argv) {
     return (bin % 2 ? 1 : -1) * magnitude * config.bin_step;
   };
   auto config_key = [&]() {
-    return (uint64_t(config.seg_len) << 40) | (uint64_t(config.dwell_len) << 16) | (uint64_t(config.energy_shift) << 8) |
+    const uint64_t seg_len = std::min<uint32_t>(std::max<uint32_t>(config.seg_len, 32), 64);
+    const uint64_t dwell_len = config.dwell_len ? config.dwell_len : 1;
+    return (seg_len << 40) | (dwell_len << 16) | (uint64_t(config.energy_shift) << 8) |
            config.input_shift;
   };
 
@@ -232,45 +321,86 @@ int main(int argc, char **argv) {
     search_bin = 0;
     return true;
   };
+  // Counted when the engine's own decision is seen, since the model finishes a dwell earlier
   struct Decision {
     int transition = kIdle;
     bool wrap = false;
+    bool detect = false, pass = false, fail = false;
+  };
+  // A long code moves a verify centre within 8 half-chips of a line edge to 64 inside it
+  auto recentre_check = [&]() {
+    const uint32_t span = model.code_span();
+    const bool short_code = span > 0 && span <= static_cast<uint32_t>(kHypotheses);
+    if (short_code || (verify_centre >= 8 && verify_centre <= kHypotheses - 1 - 8)) return;
+    expected_advance = verify_centre < 8;
+    const int target = expected_advance ? 64 : kHypotheses - 1 - 64;
+    expected_slew = std::abs(verify_centre - target);
+    recentre_offset += expected_advance ? -expected_slew : expected_slew;
+    verify_centre = target;
+    ++recentres;
   };
   auto decide = [&](const DwellResult &r) -> Decision {
     Decision decision;
     int &transition = decision.transition;
     if (!r.verify) {
       if (r.crossed) {
-        ++count.detections;
+        decision.detect = true;
         verify_centre = r.peak_index;
         transition = kPnVerify;
       } else if (!r.training) {
-        if (config.code_blocks > 1) expected_slew = 4096;
+        if (config.code_blocks > 1) {
+          expected_slew = 4096;
+          expected_advance = false;
+        }
         decision.wrap = advance_position();
       }
     } else if (!r.training) {
       ++verify_dwells;
-      if (r.crossed) {
+      int step = 0;
+      for (int offset = 0; offset < 5; ++offset)
+        if (model.window_hypothesis(r.centre - 2 + offset) == r.peak_index) step = offset - 2;
+      const bool inside = !fast_mode || std::llabs(fast_drift + step) <= static_cast<int64_t>(fast_window);
+      if (r.crossed && !inside) ++fast_rejects;
+      if (r.crossed && inside) {
         ++verify_crossings;
         verify_centre = r.peak_index;
+        fast_drift += step;
       }
       const uint32_t needed = config.verify_a;
       if (verify_crossings >= needed) {
-        ++count.verify_passes;
+        decision.pass = true;
         expected_slew = verify_centre ? verify_centre : -1;
+        expected_advance = false;
+        final_slew_expected = verify_centre != 0;
       } else if (verify_crossings + (config.verify_b - verify_dwells) < needed) {
-        ++count.verify_fails;
-        decision.wrap = advance_position();  // search resumes after the position that detected
+        decision.fail = true;
         if (searches_left > 1) {
           --searches_left;
           transition = kPnSearch;
+          // Search resumes after the position that detected, or from the start after a fast verify
+          if (!fast_mode) {
+            decision.wrap = advance_position();
+            search_resume = true;
+          }
         }
+      } else {
+        recentre_check();
       }
     }
     return decision;
   };
   std::vector<Decision> transitions;
   int transition_of_check = kIdle;
+
+  // Half-chips by which the replica leads the received code, wrapped to one code period
+  auto replica_lead = [&]() -> int64_t {
+    const int64_t span = 2 * static_cast<int64_t>(code.period);
+    // The code generator already shows the next word, whose sample still waits in the queue
+    const Replica &newest = replica.replica();
+    const int64_t position = newest.valid && !sample_positions.empty() ? sample_positions.front() : word_position;
+    const int64_t behind = static_cast<int64_t>(newest.phase) - (position - code_delay);
+    return ((behind % span) + span + span / 2) % span - span / 2;
+  };
 
   for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
     current_cycle = cycle;
@@ -306,7 +436,11 @@ int main(int argc, char **argv) {
       pending_status_check = -1;
       verify_dwells = verify_crossings = 0;
       search_bin = search_block = 0;
+      search_resume = false;
+      recentre_offset = 0;
+      status_wraps = 0;
       expected_slew = -1;
+      expected_bins.clear();
       state = kIdle;
       next_state = kPnSearch;
       state_change_at = cycle + 100;
@@ -323,7 +457,31 @@ int main(int argc, char **argv) {
         next_state = kPnSearch;
         state_change_at = cycle + settle_cycles;
       }
-      if (state == kPnVerify) verify_dwells = verify_crossings = 0;
+      fast_mode = false;
+      if (state == kPnVerify) {
+        verify_dwells = verify_crossings = 0;
+        recentre_offset = 0;
+        if (fast_pending) {
+          fast_pending = false;
+          fast_mode = true;
+          fast_drift = 0;
+          verify_centre = 0;
+        }
+        if (config.verify_a > 0) recentre_check();
+      }
+      if (state == kPnSearch) {
+        // A failed verify resumes at the next position, taking back the net delay of its recentres
+        if (search_resume && config.code_blocks > 1) {
+          const int64_t slew = 4096 - std::max<int64_t>(recentre_offset, 0);
+          if (slew > 0) {
+            expected_slew = static_cast<int>(slew);
+            expected_advance = false;
+          }
+        }
+        if (!search_resume) search_bin = search_block = 0;
+        search_resume = false;
+        recentre_offset = 0;
+      }
       if (state == kCodePullin) {
         expected_lock = true;
         misses = 0;
@@ -335,6 +493,8 @@ int main(int argc, char **argv) {
       }
     }
     if (state == kIdle) {
+      search_resume = false;
+      recentre_offset = 0;
       model.forget_code_span();
       training_pending = true;
       steps_since_restart = 0;
@@ -342,6 +502,8 @@ int main(int argc, char **argv) {
     }
     bench->ctrl_state = state;
     bench->ctrl_entry = entry;
+    bench->ctrl_fast_reacq = fast_mode;
+    bench->reacq_window = fast_window;
 
     // BASEBAND AND REPLICA
     CodegenInputs in;
@@ -379,11 +541,25 @@ int main(int argc, char **argv) {
     if (slew_accepted) {
       ++count.slews;
       const int requested = static_cast<int>(bench->slew_count);
-      board.check(!bench->slew_advance, "cycle %llu slew request is an advance", (unsigned long long)cycle);
-      board.check(requested == expected_slew, "cycle %llu slew of %d half-chips, expected %d",
-                  (unsigned long long)cycle, requested, expected_slew);
-      if (state == kPnVerify) verified_slews.push_back(requested);
+      board.check(requested == expected_slew && bench->slew_advance == expected_advance,
+                  "cycle %llu slew of %d half-chips (advance %d), expected %d (advance %d)",
+                  (unsigned long long)cycle, requested, bench->slew_advance, expected_slew, expected_advance);
+      if (state == kPnVerify && !bench->slew_advance) verified_slews.push_back(requested);
+      if (state == kPnVerify && final_slew_expected) {
+        const int64_t span = 2 * static_cast<int64_t>(code.period);
+        const int64_t error = requested - replica_lead();
+        final_slew_error = ((error % span) + span + span / 2) % span - span / 2;
+        final_slew_running = true;
+        final_slew_expected = false;
+        final_slew_samples = 0;
+      }
+      if (bench->slew_advance) {
+        // The advance skips half-chips, so the window of the next dwell waits for 67 new ones
+        steps_since_restart = 4096 - 67;
+        line_ready = UINT64_MAX;
+      }
       expected_slew = -1;
+      expected_advance = false;
     }
 
     // Replica words enter the engine one cycle after the code generator shows them
@@ -461,8 +637,17 @@ int main(int argc, char **argv) {
       if (!access.write) continue;
       ++count.writes;
       const int row = access.write_row, pass = row / 8, pair = row % 8;
-      const int64_t last_sample = static_cast<int64_t>(access.cycle) - (pass + 1) * int64_t(length) - 12 - 2 * pair;
-      const int segment = last_sample >= 0 ? model.segment_ending_at(static_cast<uint64_t>(last_sample)) : -1;
+      // Each segment keeps its own M, so the write time is matched against the latest few segments
+      int segment = -1;
+      int64_t last_sample = -1;
+      for (int q = model.segments() - 1; q >= 0 && q >= model.segments() - 4; --q) {
+        const int64_t end = static_cast<int64_t>(model.segment_end_cycle(q));
+        if (end + (pass + 1) * int64_t(model.segment_length(q)) + 12 + 2 * pair == static_cast<int64_t>(access.cycle)) {
+          segment = q;
+          last_sample = end;
+          break;
+        }
+      }
       if (trace_writes && access.instance == 0)
         std::printf("write inst 0 row %d cycle %llu -> last sample %lld segment %d (segments %d, last end %llu)\n", row,
                     (unsigned long long)access.cycle, (long long)last_sample, segment, model.segments(),
@@ -504,9 +689,15 @@ int main(int argc, char **argv) {
         ++count.used_segments;
         model.accumulate(segment, !continues);
         if (!model.dwell_open()) {
+          const uint32_t bin_before = search_bin;
           results_to_check.push_back(model.last_result());
           transitions.push_back(decide(model.last_result()));
-          if (model.last_result().training) training_pending = false;
+          // A search decision moves the bin at once, verify holds it until the next search entry
+          expected_bins.push_back(model.last_result().verify ? bin_before : search_bin);
+          if (model.last_result().training) {
+            training_pending = false;
+            ++training_dwells;
+          }
         }
       }
 
@@ -532,7 +723,11 @@ int main(int argc, char **argv) {
     if (bench->detect) ++detect_pulses;
     if (bench->verified) {
       ++verified_pulses;
-      if (!aligned_seen) {
+      if (final_slew_running) {
+        final_slew_running = false;
+        aligned_residual = replica_lead();
+        aligned_seen = true;
+      } else if (!aligned_seen) {
         const int64_t span = 2 * static_cast<int64_t>(code.period);
         // The code generator already shows the next word, whose sample still waits in the queue
         const Replica &newest = replica.replica();
@@ -542,6 +737,7 @@ int main(int argc, char **argv) {
         aligned_seen = true;
       }
     }
+    if (final_slew_running && in.valid) ++final_slew_samples;
     if (bench->verify_fail) ++fail_pulses;
     if (bench->search_wrap) ++wrap_pulses;
 
@@ -555,16 +751,52 @@ int main(int argc, char **argv) {
         status_expect = results_to_check.front();
         results_to_check.erase(results_to_check.begin());
         transition_of_check = transitions.front().transition;
-        if (transitions.front().wrap) ++expected_wraps;
+        count.detections += transitions.front().detect;
+        count.verify_passes += transitions.front().pass;
+        count.verify_fails += transitions.front().fail;
+        if (transitions.front().wrap) {
+          ++expected_wraps;
+          ++status_wraps;
+        }
         transitions.erase(transitions.begin());
         pending_status_check = 4;
+      }
+      ++decided_dwells;
+      for (const Change &change : changes) {
+        if (change.dwells != decided_dwells) continue;
+        const uint32_t value = static_cast<uint32_t>(change.value);
+        if (change.field == "seg_len") {
+          config.seg_len = value;
+          bench->cfg_seg_len = value;
+        } else if (change.field == "dwell_len") {
+          config.dwell_len = value;
+          bench->cfg_dwell_len = value;
+        } else if (change.field == "energy_shift") {
+          config.energy_shift = value;
+          bench->cfg_energy_shift = value;
+        } else if (change.field == "input_shift") {
+          config.input_shift = value;
+          bench->cfg_input_shift = value;
+        } else if (change.field == "thresh_mult") {
+          config.thresh_mult = value;
+          bench->cfg_thresh_mult = value;
+        } else if (change.field == "floor_shift") {
+          config.floor_shift = value;
+          bench->cfg_floor_shift = value;
+        } else {
+          finish_fail("unknown setting %s in a change line", change.field.c_str());
+        }
+        model.set_config(config);
+        std::printf("cycle %llu after dwell %llu: %s = %u\n", (unsigned long long)cycle,
+                    (unsigned long long)decided_dwells, change.field.c_str(), value);
       }
     }
     if (pending_status_check >= 0 && pending_status_check-- == 0) {
       const DwellResult &r = status_expect;
       ++count.dwells;
-      std::printf("dwell %llu: %s%s peak %d energy %llu threshold %llu floor %llu->%llu crossings %u%s\n",
+      std::printf("dwell %llu: %s%s, bin after it %u, peak %d energy %llu threshold %llu floor %llu->%llu crossings %u%s\n",
                   (unsigned long long)count.dwells, r.verify ? "verify" : "search", r.training ? " training" : "",
+                  expected_bins.empty() ? 0u : expected_bins.front(),
                   r.peak_index, (unsigned long long)r.peak_energy, (unsigned long long)r.threshold,
                   (unsigned long long)r.floor_before, (unsigned long long)r.floor_after, r.cross_count,
                   r.crossed ? " CROSSED" : "");
@@ -591,12 +823,16 @@ int main(int argc, char **argv) {
         state_change_at = cycle + 100;
       }
 
+      const uint32_t expected_bin = expected_bins.empty() ? 0 : expected_bins.front();
+      if (!expected_bins.empty()) expected_bins.erase(expected_bins.begin());
+      board.check(signed_bits_of(bench->rate_bin, 0, 36) == offset_of_bin(expected_bin) &&
+                      bench->status_bin == expected_bin,
+                  "dwell %llu (%s) bin %u offset %lld, expected bin %u offset %lld", (unsigned long long)count.dwells,
+                  r.verify ? "verify" : "search", bench->status_bin, (long long)signed_bits_of(bench->rate_bin, 0, 36),
+                  expected_bin, (long long)offset_of_bin(expected_bin));
       if (!r.verify) {
-        board.check(signed_bits_of(bench->rate_bin, 0, 36) == offset_of_bin(search_bin) &&
-                        bench->status_bin == search_bin,
-                    "dwell %llu bin %u offset %lld, expected bin %u offset %lld", (unsigned long long)count.dwells,
-                    bench->status_bin, (long long)signed_bits_of(bench->rate_bin, 0, 36), search_bin,
-                    (long long)offset_of_bin(search_bin));
+        board.check(bench->status_wrap_count == status_wraps, "dwell %llu search restart count %u expected %llu",
+                    (unsigned long long)count.dwells, bench->status_wrap_count, (unsigned long long)status_wraps);
         board.check(bench->status_detect_count == count.detections, "dwell %llu detect count %u expected %llu",
                     (unsigned long long)count.dwells, bench->status_detect_count,
                     (unsigned long long)count.detections);
@@ -610,6 +846,15 @@ int main(int argc, char **argv) {
       ++holdin_checks;
       board.check(bench->pn_lock == expected_lock, "cycle %llu PN lock %d expected %d", (unsigned long long)cycle,
                   bench->pn_lock, expected_lock);
+      if (!expected_lock && state >= kCodePullin && fast_entries > 0) {
+        --fast_entries;
+        fast_pending = true;
+        code_delay += fast_jump;
+        next_state = kPnVerify;
+        state_change_at = cycle + 10;
+        std::printf("cycle %llu PN loss, fast reacquisition with the code moved by %lld half-chips\n",
+                    (unsigned long long)cycle, (long long)fast_jump);
+      }
     }
     if (state < kCodePullin && cycle > entry_cycle + 2)
       board.check(!bench->pn_lock, "cycle %llu PN lock set in state %d", (unsigned long long)cycle, state);
@@ -644,14 +889,31 @@ int main(int argc, char **argv) {
               (unsigned long long)wrap_pulses, (unsigned long long)expected_wraps);
   board.check(unexpected_reads == 0, "%llu reads not followed by a write", (unsigned long long)unexpected_reads);
   if (expect_lock) {
-    // With equal code rates the replica lands exactly on the code, otherwise the sample grid drifts by up to one
-    const int64_t tolerance = signal_rate_offset ? 1 : 0;
-    std::printf("verify slew %d half-chips, code delay left at the verified pulse %lld\n",
-                verified_slews.empty() ? 0 : verified_slews.back(), (long long)aligned_residual);
-    board.check(aligned_seen && std::llabs(aligned_residual) <= tolerance, "no verified pulse or %lld half-chips left",
-                (long long)aligned_residual);
+    // With equal code rates the replica lands exactly on the code. Otherwise the peak of the last verify dwell
+    // is up to a half-chip off the stimulus delay at the acceptance, and the code goes on drifting while the
+    // slew runs, by the rate offset times its length.
+    const double tolerance = signal_rate_offset ? 1.0 : 0.0;
+    const double drift = -static_cast<double>(signal_rate_offset) * static_cast<double>(final_slew_samples) /
+                         281474976710656.0;
+    std::printf("verify slew %d half-chips, off the stimulus delay by %lld at its acceptance; code delay left at "
+                "the verified pulse %lld, of which %.2f is drift during %llu samples of slew\n",
+                verified_slews.empty() ? 0 : verified_slews.back(), (long long)final_slew_error,
+                (long long)aligned_residual, drift, (unsigned long long)final_slew_samples);
+    board.check(std::llabs(final_slew_error) <= static_cast<int64_t>(tolerance),
+                "the verify slew missed the stimulus delay by %lld half-chips", (long long)final_slew_error);
+    board.check(aligned_seen && std::fabs(static_cast<double>(aligned_residual) - drift) <= tolerance,
+                "no verified pulse or %lld half-chips left against %.2f of drift", (long long)aligned_residual, drift);
   }
 
+  std::printf("training dwells %llu, verify recentres %llu, fast verify crossings outside the window %llu\n",
+              (unsigned long long)training_dwells, (unsigned long long)recentres, (unsigned long long)fast_rejects);
+  if (expect_fast_rejects >= 0)
+    board.check(fast_rejects >= static_cast<uint64_t>(expect_fast_rejects),
+                "%llu fast verify crossings outside the window, expected at least %lld",
+                (unsigned long long)fast_rejects, (long long)expect_fast_rejects);
+  if (expect_training >= 0)
+    board.check(training_dwells == static_cast<uint64_t>(expect_training), "%llu training dwells, expected %lld",
+                (unsigned long long)training_dwells, (long long)expect_training);
   if (reset_after) {
     std::printf("resets in mid-dwell: %llu\n", (unsigned long long)resets_done);
     board.check(resets_done == 1, "the reset in mid-dwell did not happen");
