@@ -50,7 +50,7 @@ Field               Bits  Meaning
 ``pull_ki_shift``   5     integral gain in pull-in
 ``track_kp_shift``  5     proportional gain in track
 ``track_ki_shift``  5     integral gain in track
-``settle_len``      8     updates below the threshold before ``settled``
+``settle_len``      8     updates below the threshold before ``settled``, 0 acts as 1
 ``settle_thresh``   16    threshold on the smoothed discriminator, 2^-15 units
 ``aid_ratio``       24    Rc / f_RF in 2^-29 units, unsigned
 ``corr_shift``      4     right shift of the coherent sums before squaring
@@ -184,16 +184,28 @@ Aiding
 ~~~~~~
 
 Aiding follows the carrier Doppler word w (2^-32 cycle per clock, 0.0776 Hz).
-Let w[k] be the word read for update k.
+A single word carries the proportional term of the carrier loop, about 2 kHz
+rms at 48.7 dB-Hz in pull-in, so the filter uses an average of the word for
+both the reference and the aiding term. Let w[k] be the word read for update k.
 
-* The first update in track mode engages aiding. It stores ``w_ref = w[k]``
+* ``M[k] = M[k-1] + w[k] - floor(M[k-1] / 256)``, 41 bits signed, and
+  ``wm[k] = floor(M[k] / 256)``. The first update after the off mode sets
+  ``M = w * 256``.
+* The first update in track mode engages aiding. It stores ``w_ref = wm[k]``
   and sets ``aid[k] = 0``, so the code rate has no step.
 * Every later update in track mode sets
-  ``aid[k] = sat36(floor(aid_ratio * (w[k] - w_ref) / 2^8))``.
+  ``aid[k] = sat36(floor(aid_ratio * (wm[k] - w_ref) / 2^8))``.
 * The first update in pull mode after aiding was engaged disengages it. It adds
   ``F[k] = aid[k-1] * 2^12`` to the integrator in the same update and sets
   ``aid[k] = 0``.
 * F[k] is 0 in every other update.
+
+The average has a time constant of 256 updates (0.59 ms at 216 ksym/s). It
+leaves about 90 Hz rms of the 2 kHz (0.13 chip/s at the design point) and lags
+a 500 Hz/s ramp by 0.3 Hz. The average runs in pull mode as well, because the
+reference must come from words of a locked carrier loop. The shortest carrier
+verify dump (1024 half-symbols) is four time constants, which brings the lag
+left over from the sweep below 6 Hz at engagement.
 
 Between updates ``dll_codegen_aid`` holds its value, so a fold uses the last
 aided value, not a word that the resumed sweep has already moved. The
@@ -215,7 +227,7 @@ spread with an rms near 0.58), so the detector works on a smoothed value.
 * The update counts as quiet when ``|floor(A[k] / 64)| < settle_thresh``.
 * ``settle_count`` counts consecutive quiet updates, saturating at 255, and a
   loud update clears it.
-* ``dll_supervisor_settled`` is high while ``settle_count >= settle_len`` and
+* ``dll_supervisor_settled`` is high while ``settle_count >= max(settle_len, 1)`` and
   the mode is not off.
 
 The smoothing has a time constant of 64 updates (148 µs at 216 ksym/s), which
@@ -247,6 +259,7 @@ D                      16 signed    2^-15                           clamped
 I                      48 signed    2^-60 half-chip per sample      saturates
 ``loop``, ``aid``      36 signed    2^-48 half-chip per sample      saturates
 A                      23 signed    2^-21                           cannot
+M                      41 signed    2^-40 cycle per clock           cannot
 =====================  ===========  ==============================  ==========
 
 Quantization budget
@@ -280,22 +293,24 @@ Settings at the design point
 ----------------------------
 
 The design point is 216 ksym/s (N = 48.2 samples, Th = 2.315 µs), 3.08 Mchip/s
-and an S-band carrier of 2.1 GHz. The gains are set for 51.3 dB-Hz (Kd = 0.145
-per half-chip, 4748 in 2^-15 units). They scale with Kd, so the bandwidths
-halve at 48.3 dB-Hz and grow about fivefold at 60 dB-Hz.
+and an S-band carrier of 2.1 GHz. The values below are the register reset
+state, and the strong-signal option uses the same values. The gains are set for
+51.3 dB-Hz (Kd = 0.145 per half-chip, 4748 in 2^-15 units). They scale with Kd,
+so the bandwidths halve at the 48.3 dB-Hz acquisition point (9 Hz in pull-in,
+1 Hz in track) and grow about fivefold at 60 dB-Hz.
 
-==================  =======  ==============================================================
-Field               Value    Formula or reason
-==================  =======  ==============================================================
-``pull_kp_shift``   29       K1 = 1.07e-4, with ki below BL = 18 Hz and zeta = 0.66
-``pull_ki_shift``   15       K2 = 6.5e-9
-``track_kp_shift``  26       K1 = 1.33e-5, with ki below BL = 1.9 Hz and zeta = 0.94
-``track_ki_shift``  8        K2 = 5.1e-11
-``settle_len``      64       updates, 148 µs
-``settle_thresh``   4096     0.125, about 2.4 times the smoothed noise rms
-``aid_ratio``       787411   round(Rc / f_RF x 2^29) = round(3.08e6 / 2.1e9 x 2^29)
-``corr_shift``      0        smallest shift with sigma sqrt(48) / 2^shift below 2^12
-==================  =======  ==============================================================
+==================  =============  ==============================================================
+Field               Design point   Formula or reason
+==================  =============  ==============================================================
+``pull_kp_shift``   29             K1 = 1.07e-4, with ki below BL = 18 Hz and zeta = 0.66
+``pull_ki_shift``   15             K2 = 6.5e-9
+``track_kp_shift``  26             K1 = 1.33e-5, with ki below BL = 1.9 Hz and zeta = 0.94
+``track_ki_shift``  8              K2 = 5.1e-11
+``settle_len``      64             updates, 148 µs
+``settle_thresh``   4096           0.125, about 2.4 times the smoothed noise rms
+``aid_ratio``       787411         round(Rc / f_RF x 2^29) = round(3.08e6 / 2.1e9 x 2^29)
+``corr_shift``      0              smallest shift with sigma sqrt(48) / 2^shift below 2^12
+==================  =============  ==============================================================
 
 The baseband noise is about 401 LSB rms per rail with the AGC at its design
 reference, so a 48-sample sum has a noise of 2778 LSB rms and needs no shift.
@@ -317,9 +332,9 @@ Verification notes
 
 The bound checker ``dv/checkers/apd_dll_checker.sv`` recomputes each update from
 D, the Doppler word, the mode and the gains with its own arithmetic and checks
-both outputs and the integrator. At aiding engagement and at each fold it also
-checks that ``loop + aid`` moved by no more than the loop-filter terms of that
-update and that the aiding term is zero. It checks that both outputs are zero
+both outputs and the integrator. At aiding engagement and at each fold two
+concurrent assertions check that ``loop + aid`` moved by no more than the
+loop-filter terms of that update and that the aiding term is zero. It checks that both outputs are zero
 whenever the mode has been off for a cycle, that the discriminator is done
 before every commit, that no half-symbol closes while an update runs, and that
 no piece reaches the power stage while it is busy.
@@ -327,27 +342,48 @@ no piece reaches the power stage while it is busy.
 The testbench ``dv/tb/dll_smoke`` closes the loop through ``apd_codegen``. It
 builds a Bi-phase-L, Gold-coded baseband with rectangular chips and white noise
 at 401 LSB rms per rail, runs the hardware from CODE_PULLIN on with the design
-gains, and drives the Doppler word as a carrier loop in track would. Every
-replica sample is compared with a C++ model of the code NCO, the chips and the
-shaped value, and every discriminator with a C++ model of the correlators and
+gains, and drives the Doppler word as a locked carrier loop would. The word
+follows the signal from CARRIER_VERIFY on, which the bench enters 2.5 ms
+before CARRIER_TRACK, and it can carry white noise that changes once per
+half-symbol (``+word_noise``, Hz rms) in place of the carrier loop's
+proportional term. Every replica sample is compared with a C++ model of the
+code NCO, the chips and the shaped value, and every discriminator with a C++ model of the correlators and
 the divider. It also checks that the loop output changes only 101 cycles after
 a strobe. The code error is the received code position minus the replica
 position.
 
-=============  ===============================================  ==========================  ==================
-Test           Condition                                        Code error, last part       Rate, true
-=============  ===============================================  ==========================  ==================
-pullin_55      55 dB-Hz, 10 kHz, no bin, 0.25 chip start        mean 0.003, rms 0.005 chip  14.60, 14.67 chip/s
-cut_10k        10 ksym/s, 30 kHz residual carrier, ki = 19      mean -0.007, rms 0.009      14.22, 14.67
-aided_ramp     500 Hz/s, track at 50 ms, carrier loss at 80 ms  mean -0.031, rms 0.031      30.09, 29.41
-pn_loss        PN loss in track                                 outputs zero from the loss
-pullin_5m      5 Mchip/s, -20 kHz                               mean 0.014, rms 0.035       -46.78, -47.62
-pullin_500k    0.5 Mchip/s, 54.7 dB-Hz, 30 kHz                  mean -0.003, rms 0.010      8.48, 7.14
-=============  ===============================================  ==========================  ==================
+===================  ===============================================  ==========================  ==================
+Test                 Condition                                        Code error, last part       Rate, true
+===================  ===============================================  ==========================  ==================
+pullin_55            55 dB-Hz, 10 kHz, no bin, 0.25 chip start        mean 0.003, rms 0.005 chip  14.60, 14.67 chip/s
+cut_10k              10 ksym/s, 30 kHz residual carrier, ki = 19      mean -0.007, rms 0.009      14.22, 14.67
+aided_ramp           500 Hz/s, track at 50 ms, carrier loss at 80 ms  mean -0.037, rms 0.038      29.76, 29.41
+aid_noisy_word       word noise 2 kHz rms, track at 30 ms             mean 0.008, rms 0.008       1.46, 1.54
+aid_pullin_residual  bin 2 chip/s off, track at 30 ms (xfail)         mean -0.069, rms 0.070      2.10, 1.56
+pn_loss              PN loss in track                                 outputs zero from the loss
+pullin_5m            5 Mchip/s, -20 kHz                               mean 0.014, rms 0.035       -46.78, -47.62
+pullin_500k          0.5 Mchip/s, 54.7 dB-Hz, 30 kHz                  mean -0.003, rms 0.010      8.48, 7.14
+===================  ===============================================  ==========================  ==================
 
-In aided_ramp the largest code error within 10 ms of either switch was 0.026
-chip, and in pn_loss 0.047 chip. All six tests pass with every checker
-assertion on. The tests use ideal rectangular chips, so at 5 Mchip/s (25/6
+The unit bench ``dv/tb/dll`` compares the outputs and the settle flag with a
+C++ model in every cycle, and its ``settle_len_zero`` case checks that a
+``settle_len`` of 0 acts as 1.
+
+In aided_ramp the largest code error within 10 ms of either switch was 0.037
+chip, and in pn_loss 0.047 chip. Seven tests pass with every checker assertion
+on. With the aiding reference taken from a single word, aid_noisy_word fails
+(mean error 0.13 chip, 1.6 chip/s of rate error on seed 27, and 0.21 chip on
+seed 28).
+
+aid_pullin_residual is a known issue and is marked xfail. The code Doppler that
+the pull-in loop still carries in its proportional term when the loop narrows
+is not in the integrator, because the settle detector reacts within about
+0.3 ms while the pull-in integrator takes up a rate step with a time constant
+near 2^(kp - ki) updates (38 ms at the design gains). The track gains leave
+7/8 of that share out, so the code drifts until the track loop has built up a
+static error. Exact bins do not avoid it. The phase pull-in from a 0.3
+half-chip start leaves a rate excursion of a few chip/s in the integrator, and
+aid_noisy_word with that start (seed 27) ended at a mean error of -0.17 chip. The tests use ideal rectangular chips, so at 5 Mchip/s (25/6
 samples per chip) the error wanders by a few hundredths of a chip as the chip
 edges move across the sample grid. The statistics at 48.3 dB-Hz and the
 front-end filter are left to the tracking subsystem tests.

@@ -28,7 +28,9 @@ module apd_dll_checker
   logic   off;
   logic   off_q;
   logic   track_at_close;
-  longint doppler_at_close;
+  longint doppler_mean;
+  longint doppler_sum;
+  logic   doppler_primed;
   logic   done_seen;
   longint model_integ;
   longint model_aid;
@@ -67,7 +69,9 @@ module apd_dll_checker
     if (!rst_n) begin
       off_q <= 1'b1;
       track_at_close <= 1'b0;
-      doppler_at_close <= 0;
+      doppler_mean <= 0;
+      doppler_sum <= 0;
+      doppler_primed <= 1'b0;
       done_seen <= 1'b0;
       model_integ <= 0;
       model_aid <= 0;
@@ -85,12 +89,21 @@ module apd_dll_checker
         model_aid <= 0;
         model_loop <= 0;
         model_engaged <= 1'b0;
+        doppler_sum <= 0;
+        doppler_primed <= 1'b0;
         last_proportional <= 0;
         done_seen <= 1'b0;
       end else begin
         if (start) begin
           track_at_close <= ctrl.state >= RxCarrierTrack;
-          doppler_at_close <= longint'(doppler);
+          doppler_primed <= 1'b1;
+          if (doppler_primed) begin
+            doppler_sum  <= doppler_sum + longint'(doppler) - (doppler_sum >>> 8);
+            doppler_mean <= (doppler_sum + longint'(doppler) - (doppler_sum >>> 8)) >>> 8;
+          end else begin
+            doppler_sum  <= longint'(doppler) <<< 8;
+            doppler_mean <= longint'(doppler);
+          end
           done_seen <= 1'b0;
         end
         if (disc_done) done_seen <= 1'b1;
@@ -104,10 +117,10 @@ module apd_dll_checker
           engaged = model_engaged;
           if (track_at_close && !engaged) begin
             new_aid = 0;
-            model_reference <= doppler_at_close;
+            model_reference <= doppler_mean;
             model_engaged   <= 1'b1;
           end else if (track_at_close) begin
-            new_aid = clamp((longint'(cfg.aid_ratio) * (doppler_at_close - model_reference)) >>> 8,
+            new_aid = clamp((longint'(cfg.aid_ratio) * (doppler_mean - model_reference)) >>> 8,
                             OutMin, OutMax);
           end else begin
             new_aid = 0;
@@ -143,17 +156,6 @@ module apd_dll_checker
         $error("dll: loop %0d aid %0d, expected %0d and %0d", loop, aid, expect_loop, expect_aid);
       assert (longint'($signed(status.integrator)) == (expect_integ >>> 12))
       else $error("dll: integrator %0d, expected %0d", status.integrator, expect_integ >>> 12);
-      if (switch_update) begin
-        assert (magnitude(longint'(loop) + longint'(aid) - total_before) <= switch_bound)
-        else
-          $error(
-              "dll: code rate stepped by %0d at an aiding switch (bound %0d)",
-              longint'(loop) + longint'(aid) - total_before,
-              switch_bound
-          );
-        assert (aid == '0)
-        else $error("dll: aiding not zero at engagement or fold");
-      end
     end
     if (rst_n && off_q) begin
       assert (loop == '0 && aid == '0 && !settled)
@@ -170,6 +172,26 @@ module apd_dll_checker
       else $error("dll: piece dumped while the power stage was busy");
     end
   end
+
+  // CODE RATE AT THE AIDING SWITCHES
+  // At engagement and at the fold after a carrier loss, loop + aid may move
+  // only by the loop filter terms of that update.
+  longint rate_step;
+  logic   switch_check;
+
+  assign rate_step = magnitude(longint'(loop) + longint'(aid) - total_before);
+  assign switch_check = rst_n && compare_next && switch_update && !off;
+
+  code_rate_continuous_at_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_check |-> rate_step <= switch_bound)
+  else
+    $error(
+        "dll: code rate stepped by %0d at an aiding switch (bound %0d)", rate_step, switch_bound
+    );
+
+  aid_zero_at_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_check |-> aid == '0)
+  else $error("dll: aiding not zero at engagement or fold");
 
 endmodule
 

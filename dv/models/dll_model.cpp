@@ -1,5 +1,6 @@
 #include "dll_model.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 #include "fixed_point.h"
@@ -48,6 +49,8 @@ void DllModel::clear() {
   settle_count_ = 0;
   engaged_ = false;
   doppler_ref_ = 0;
+  doppler_sum_ = 0;
+  doppler_primed_ = false;
   aid_state_ = 0;
   loop_ = aid_ = status_integrator_ = 0;
   status_discriminator_ = 0;
@@ -77,15 +80,21 @@ void DllModel::update(DllMode mode, int32_t doppler, uint64_t early_power, uint6
   const int kp = static_cast<int>(track ? config_.track_kp_shift : config_.pull_kp_shift);
   const int ki = static_cast<int>(track ? config_.track_ki_shift : config_.pull_ki_shift);
 
+  // Doppler mean
+  const int64_t mean_before = floor_divide(doppler_sum_, 8);
+  doppler_sum_ = doppler_primed_ ? doppler_sum_ + doppler - mean_before : static_cast<int64_t>(doppler) * 256;
+  doppler_primed_ = true;
+  const int64_t mean = floor_divide(doppler_sum_, 8);
+
   // Aiding and fold
   int64_t fold = 0;
   if (track) {
     if (!engaged_) {
       engaged_ = true;
-      doppler_ref_ = doppler;
+      doppler_ref_ = mean;
       aid_state_ = 0;
     } else {
-      const int64_t difference = static_cast<int64_t>(doppler) - doppler_ref_;
+      const int64_t difference = mean - doppler_ref_;
       aid_state_ = saturate_signed(floor_divide(static_cast<int64_t>(config_.aid_ratio) * difference, 8), 36);
     }
   } else if (engaged_) {
@@ -108,7 +117,7 @@ void DllModel::update(DllMode mode, int32_t doppler, uint64_t early_power, uint6
   next_aid_ = aid_state_;
   next_integrator_ = integrator_ >> 12;
   next_discriminator_ = d;
-  next_settled_ = settle_count_ >= config_.settle_len;
+  next_settled_ = settle_count_ >= std::max<uint32_t>(config_.settle_len, 1);
   ++updates_;
 }
 

@@ -68,6 +68,8 @@ class DllModel {
   uint32_t settle_count_ = 0;
   bool engaged_ = false;
   int64_t doppler_ref_ = 0;
+  int64_t doppler_sum_ = 0;
+  bool doppler_primed_ = false;
   int64_t aid_state_ = 0;
 
   // Results waiting for the output edge

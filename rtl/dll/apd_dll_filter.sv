@@ -33,7 +33,8 @@ module apd_dll_filter
 
   // UPDATE STATE
   logic                              track_q;
-  logic signed [   DopplerWidth-1:0] doppler_q;
+  logic                              primed_q;
+  logic signed [DopplerSumWidth-1:0] doppler_sum_q;
   logic signed [     IntegWidth-1:0] integ_q;
   logic                              engaged_q;
   logic signed [   DopplerWidth-1:0] reference_q;
@@ -66,6 +67,9 @@ module apd_dll_filter
   logic signed [   ProductWidth-1:0] aid_wide;
   logic signed [CodeOffsetWidth-1:0] aid_next;
   logic signed [    SmoothWidth-1:0] smooth_next;
+  logic signed [DopplerSumWidth-1:0] doppler_sum_next;
+  logic signed [   DopplerWidth-1:0] doppler_mean_next;
+  logic signed [   DopplerWidth-1:0] doppler_mean;
   logic signed [    SmoothWidth-1:0] smooth_mean;
   logic        [    SmoothWidth-1:0] smooth_magnitude;
   logic                              quiet;
@@ -76,11 +80,31 @@ module apd_dll_filter
   // CLOSE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_q   <= 1'b0;
-      doppler_q <= '0;
+      track_q <= 1'b0;
     end else if (timer_filter_close) begin
-      track_q   <= mode_filter_track;
-      doppler_q <= carrier_filter_doppler;
+      track_q <= mode_filter_track;
+    end
+  end
+
+  // DOPPLER MEAN
+  // A single Doppler word carries the carrier loop's proportional noise (kHz rms near 48 dB-Hz),
+  // so the reference and the aiding term both use this average. The first update primes it.
+  assign doppler_sum_next = primed_q ?
+      doppler_sum_q + DopplerSumWidth'(carrier_filter_doppler) - (doppler_sum_q >>> DopplerMeanShift)
+      : DopplerSumWidth'(carrier_filter_doppler) <<< DopplerMeanShift;
+  assign doppler_mean_next = DopplerWidth'(doppler_sum_next >>> DopplerMeanShift);
+  assign doppler_mean = DopplerWidth'(doppler_sum_q >>> DopplerMeanShift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q      <= 1'b0;
+      doppler_sum_q <= '0;
+    end else if (mode_filter_off) begin
+      primed_q      <= 1'b0;
+      doppler_sum_q <= '0;
+    end else if (timer_filter_close) begin
+      primed_q      <= 1'b1;
+      doppler_sum_q <= doppler_sum_next;
     end
   end
 
@@ -98,7 +122,7 @@ module apd_dll_filter
     end else if (mode_filter_off) begin
       mul_step_q <= '0;
     end else if (timer_filter_close) begin
-      delta_q    <= DeltaWidth'(carrier_filter_doppler) - DeltaWidth'(reference_q);
+      delta_q    <= DeltaWidth'(doppler_mean_next) - DeltaWidth'(reference_q);
       mul_high_q <= '0;
       mul_low_q  <= hostif_filter_cfg.aid_ratio;
       mul_step_q <= MulStepWidth'(AidRatioWidth);
@@ -214,7 +238,7 @@ module apd_dll_filter
       filter_hostif_status_q.integrator <= integ_next_q[IntegWidth-1-:CodeOffsetWidth];
       if (track_q && !engaged_q) begin
         engaged_q            <= 1'b1;
-        reference_q          <= doppler_q;
+        reference_q          <= doppler_mean;
         filter_codegen_aid_q <= '0;
       end else if (track_q) begin
         filter_codegen_aid_q <= aid_next;
@@ -229,7 +253,8 @@ module apd_dll_filter
     if (!rst_n) begin
       filter_supervisor_settled_q <= 1'b0;
     end else begin
-      filter_supervisor_settled_q <= ~mode_filter_off & (settle_count_q >= hostif_filter_cfg.settle_len);
+      filter_supervisor_settled_q <= ~mode_filter_off & (settle_count_q >= hostif_filter_cfg.settle_len) &
+          (settle_count_q != 8'd0);
     end
   end
 

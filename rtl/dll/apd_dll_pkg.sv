@@ -15,6 +15,8 @@ package apd_dll_pkg;
   localparam int unsigned DeltaWidth = DopplerWidth + 1;
   localparam int unsigned ProductWidth = DeltaWidth + AidRatioWidth;
   localparam int unsigned AidShift = 8;
+  localparam int unsigned DopplerMeanShift = 8;  // Doppler word average over 256 updates
+  localparam int unsigned DopplerSumWidth = DopplerWidth + DopplerMeanShift + 1;
   localparam int unsigned SmoothWidth = 23;  // smoothed discriminator, 2^-21 units
   localparam int unsigned SmoothShift = 6;
   localparam int unsigned CloseDelay = 8;  // cycles from the hsym strobe to the close

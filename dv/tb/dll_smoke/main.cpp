@@ -30,7 +30,14 @@ constexpr int kCommitLatency = 101;  // cycles from the hsym strobe to new outpu
 constexpr int kPieceLen = 48;
 constexpr int64_t kNcoOne = int64_t{1} << 48;
 
-enum RxState : int { kIdle = 0, kPnVerify = 3, kCodePullin = 4, kCarrierSweep = 5, kCarrierTrack = 7 };
+enum RxState : int {
+  kIdle = 0,
+  kPnVerify = 3,
+  kCodePullin = 4,
+  kCarrierSweep = 5,
+  kCarrierVerify = 6,
+  kCarrierTrack = 7
+};
 
 struct Field {
   int width;
@@ -193,6 +200,8 @@ int main(int argc, char** argv) {
   const double loss_at = args.number("loss_at", -1.0);
   const double off_at = args.number("off_at", -1.0);
   const double sweep_rate = args.number("sweep_rate", 20e3);
+  const double verify_time = args.number("verify_time", 0.0025);
+  const double word_noise_hz = args.number("word_noise", 0.0);
   const double measure = args.number("measure", 0.03);
   const double error_max = args.number("error_max", 0.1);
   const double rate_tol = args.number("rate_tol", 0.2);
@@ -200,6 +209,7 @@ int main(int argc, char** argv) {
   const bool trace = args.has("trace");
   const double residual_rate = args.number("bin_residual", -1.0);
   apd::Rng rng(static_cast<uint64_t>(args.integer("seed", 1)), "dll_smoke");
+  apd::Rng word_rng(static_cast<uint64_t>(args.integer("seed", 1)), "dll_smoke_word");
 
   apd::CodeSpec spec;
   spec.lfsr1_stages = 10;
@@ -271,6 +281,7 @@ int main(int argc, char** argv) {
   int data_sign = 1;
   double doppler_word = 0.0;
   double word_at_loss = 0.0;
+  double word_noise = 0.0;
   DiscriminatorModel model;
   std::deque<PendingUpdate> updates;
   std::deque<ReplicaExpect> replica_expect;
@@ -303,6 +314,10 @@ int main(int argc, char** argv) {
     // RECEIVE STATE
     if (cycle == start_cycle) state = kPnVerify;
     if (cycle == start_cycle + 8 * kSlot) state = kCodePullin;
+    if (track_at >= 0 && time >= track_at - verify_time && state < kCarrierVerify && state >= kCodePullin &&
+        (loss_at < 0 || time < loss_at)) {
+      state = kCarrierVerify;
+    }
     if (track_at >= 0 && time >= track_at && state < kCarrierTrack && (loss_at < 0 || time < loss_at)) {
       state = kCarrierTrack;
     }
@@ -315,8 +330,10 @@ int main(int argc, char** argv) {
 
     // CARRIER WORD
     const double true_doppler = doppler0 + doppler_rate * time;
-    if (state >= kCarrierTrack) {
-      doppler_word = true_doppler / kDopplerLsb;
+    // The carrier loop is locked from CARRIER_VERIFY on, and its proportional term is modelled as
+    // white noise that changes once per half-symbol.
+    if (state >= kCarrierVerify) {
+      doppler_word = (true_doppler + word_noise) / kDopplerLsb;
     } else if (state == kCarrierSweep && loss_at >= 0) {
       doppler_word = word_at_loss + sweep_rate * (time - loss_at) / kDopplerLsb;
     } else {
@@ -409,6 +426,7 @@ int main(int argc, char** argv) {
     if (slot == kHsymSlot && hsym_pending) {
       hsym_pending = false;
       ++hsym_count;
+      word_noise = word_noise_hz * word_rng.normal();
       dut->tb_dll_hsym = static_cast<uint8_t>(2 | (hsym_count & 1));
       if ((hsym_count & 1) == 0) data_sign = rng.bit() ? 1 : -1;
       else data_sign = -data_sign;
