@@ -5,8 +5,10 @@
 #include <string>
 #include <cstdlib>
 #include <cmath>
+#include <stdexcept>
 
 #include "expect.h"
+#include "profiles.h"
 #include "registers.h"
 
 namespace apd {
@@ -33,6 +35,18 @@ std::map<uint32_t, uint32_t> ChainDriver::design_words() const {
     words[address] = field_put(words[address], mask, value);
   };
 
+  // BASE PROFILE
+  const std::vector<ProfileField>* profile = settings_profile(setup_.profile);
+  if (!profile) throw std::runtime_error("unknown settings profile '" + setup_.profile + "'");
+  for (const ProfileField& entry : *profile) {
+    const ConfigField* field = find_field(entry.name);
+    if (!field) {
+      throw std::runtime_error(std::string("profile field ") + entry.name +
+                               " is not in the register header");
+    }
+    put(field->address, field->mask, entry.value);
+  }
+
   // FIELDS FROM THE UNIT NOTES
   for (const ConfigField& field : config_fields()) {
     const std::string text = setup_.registers.text(field.name);
@@ -46,7 +60,7 @@ std::map<uint32_t, uint32_t> ChainDriver::design_words() const {
   const double rate = signal.sample_rate;
   const uint64_t chip_word = chip_rate_word(signal.chip_rate, rate);
   put(APD_FE_IF_WORD, APD_FE_IF_WORD_IF_WORD_MASK,
-      static_cast<uint64_t>(nco_word(signal.if_frequency, rate)));
+      static_cast<uint64_t>(nco_word(signal.if_frequency + setup_.if_offset, rate)));
   put(APD_CG_CHIP_RATE_LO, APD_CG_CHIP_RATE_LO_CHIP_RATE_LO_MASK, chip_word & 0xffffffffu);
   put(APD_CG_CHIP_RATE_HI, APD_CG_CHIP_RATE_HI_CHIP_RATE_HI_MASK, chip_word >> 32);
   put(APD_CG_LFSR1_TAPS, APD_CG_LFSR1_TAPS_LFSR1_TAPS_MASK, setup_.code.lfsr1_taps);
@@ -88,6 +102,45 @@ bool ChainDriver::program() {
   }
   CHECK(wrong == 0, "%zu active registers differ from the applied design point", wrong);
   return clean && wrong == 0;
+}
+
+bool ChainDriver::apply_runtime(const CaseFile& fields) {
+  std::map<uint32_t, uint32_t> words;
+  size_t count = 0;
+  for (const ConfigField& field : config_fields()) {
+    const std::string text = fields.text(field.name);
+    if (text.empty()) continue;
+    const ConfigRegister* owner = nullptr;
+    for (const ConfigRegister& reg : config_registers()) {
+      if (reg.address == field.address) owner = &reg;
+    }
+    if (!CHECK(owner && (owner->structural & field.mask) == 0,
+               "%s is not a run-time field and cannot be applied outside IDLE", field.name)) {
+      return false;
+    }
+    if (!words.count(field.address)) {
+      words[field.address] = bench_.read(field.address + APD_ACTIVE_OFFSET);
+    }
+    const long long value = std::strtoll(text.c_str(), nullptr, 0);
+    words[field.address] =
+        field_put(words[field.address], field.mask, static_cast<uint64_t>(value));
+    ++count;
+  }
+
+  bool clean = true;
+  for (const auto& entry : words) clean &= bench_.write(entry.first, entry.second);
+  bench_.write(APD_IRQ_STATUS, APD_IRQ_APPLY_ERROR);
+  bench_.write(APD_APPLY, APD_APPLY_GO_MASK);
+  const bool refused = (bench_.read(APD_IRQ_STATUS) & APD_IRQ_APPLY_ERROR) != 0;
+  size_t wrong = 0;
+  for (const auto& entry : words) {
+    wrong += bench_.read(entry.first + APD_ACTIVE_OFFSET) != entry.second ? 1 : 0;
+  }
+  Report::get().note("applied %zu run-time fields in %zu registers from %s in state %s", count,
+                     words.size(), fields.path().c_str(), state_name(state()));
+  return CHECK(clean && !refused && wrong == 0,
+               "run-time apply: writes clean %d, refused %d, %zu active registers differ",
+               clean ? 1 : 0, refused ? 1 : 0, wrong);
 }
 
 void ChainDriver::enable(bool on) {

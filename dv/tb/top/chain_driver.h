@@ -25,6 +25,10 @@ class ChainDriver {
   // Writes the shadow set, applies it and checks the active set
   bool program();
   void enable(bool on);
+
+  // Applies the fields of a case file on top of the active set. Every field
+  // must be a run-time one, since this runs outside IDLE.
+  bool apply_runtime(const CaseFile& fields);
   uint32_t control() const { return control_; }
 
   unsigned state();

@@ -42,6 +42,12 @@ int main(int argc, char** argv) {
       apd::test_reset(context.get(), setup, false);
     } else if (test == "reset_soft") {
       apd::test_reset(context.get(), setup, true);
+    } else if (test == "symbol_errors") {
+      apd::test_symbol_errors(context.get(), setup);
+    } else if (test == "code_dropout") {
+      apd::test_code_dropout(context.get(), setup);
+    } else if (test == "design_point") {
+      apd::test_design_point(context.get(), setup);
     } else if (test == "apb_basic") {
       apd::test_apb_basic(context.get(), setup);
     } else {

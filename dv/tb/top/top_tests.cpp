@@ -6,6 +6,7 @@
 
 #include "chain_driver.h"
 #include "expect.h"
+#include "profiles.h"
 #include "registers.h"
 #include "top_bench.h"
 
@@ -22,20 +23,6 @@ struct SpeedGuard {
 
 double milliseconds(const TopBench& bench, const TestSetup& setup) {
   return bench.cycle() / setup.signal.sample_rate * 1e3;
-}
-
-// Reset, program, enable and wait for DATA_VALID
-bool bring_up(TopBench& bench, ChainDriver& chain, const TestSetup& setup, uint64_t budget) {
-  if (!chain.program()) return false;
-  chain.clear_causes();
-  chain.enable(true);
-  const bool reached = chain.wait_for_state(APD_STATE_DATA_VALID, budget);
-  CHECK(reached, "DATA_VALID not reached within %llu cycles (state %s)",
-        static_cast<unsigned long long>(budget), state_name(chain.state()));
-  if (reached) {
-    Report::get().note("DATA_VALID reached after %.3f ms", milliseconds(bench, setup));
-  }
-  return reached;
 }
 
 // The carrier loop must hold the stimulus Doppler at the NCO
@@ -83,6 +70,19 @@ void check_symbol_count(TopBench& bench) {
 
 }  // namespace
 
+bool bring_up(TopBench& bench, ChainDriver& chain, const TestSetup& setup, uint64_t budget) {
+  if (!chain.program()) return false;
+  chain.clear_causes();
+  chain.enable(true);
+  const bool reached = chain.wait_for_state(APD_STATE_DATA_VALID, budget);
+  CHECK(reached, "DATA_VALID not reached within %llu cycles (state %s)",
+        static_cast<unsigned long long>(budget), state_name(chain.state()));
+  if (reached) {
+    Report::get().note("DATA_VALID reached after %.3f ms", milliseconds(bench, setup));
+  }
+  return reached;
+}
+
 bool load_setup(const Plusargs& args, const std::string& cases, uint64_t seed, TestSetup& setup,
                 std::string& error) {
   setup.name = args.text("seed", "");
@@ -102,6 +102,11 @@ bool load_setup(const Plusargs& args, const std::string& cases, uint64_t seed, T
   }
   if (!setup.signal.load(signal, error)) return false;
 
+  setup.profile = args.text("profile", "strong_signal");
+  if (!settings_profile(setup.profile)) {
+    error = "unknown settings profile '" + setup.profile + "'";
+    return false;
+  }
   setup.registers.load(cases + "/" + args.text("registers", "design_point_60dbhz") + ".txt");
   if (!setup.registers.ok()) {
     error = "register case file " + setup.registers.path() + " not found";
@@ -113,6 +118,19 @@ bool load_setup(const Plusargs& args, const std::string& cases, uint64_t seed, T
   setup.ready_probability = args.number("ready", 0.5);
   setup.verbose = args.has("verbose");
   setup.max_symbol_errors = args.integer("max_errors", -1);
+
+  // TRACKING RUNS
+  setup.if_offset = args.number("if_offset", 0.0);
+  setup.measure_cn0 = args.number("measure_cn0", 0.0);
+  setup.settle_symbols = static_cast<size_t>(args.integer("settle_symbols", 1000));
+  setup.fade_seconds = args.number("fade_ms", 0.0) * 1e-3;
+  if (args.has("track_registers")) {
+    setup.track_registers.load(cases + "/" + args.text("track_registers") + ".txt");
+    if (!setup.track_registers.ok()) {
+      error = "register case file " + setup.track_registers.path() + " not found";
+      return false;
+    }
+  }
   return true;
 }
 
