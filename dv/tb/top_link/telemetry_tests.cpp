@@ -1,0 +1,181 @@
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "expect.h"
+#include "link_common.h"
+
+namespace apd {
+
+namespace {
+
+constexpr uint32_t kNoRatio = 0x8000;
+constexpr double kDopplerLsb = 0.0776102;  // Hz per Doppler word LSB
+constexpr double kArithmeticDb = 0.02;
+constexpr double kArithmeticHz = 0.07;
+constexpr double kImplementationLossDb = 0.3;  // Es/N0 margin of the symbol-error target
+constexpr unsigned kTickSyncCycles = 3;
+
+// A baseband sample i stands for ADC sample 16 i - 75 (group delay of the CIC and both
+// halfbands) and leaves the front end after edge 16 i + 54, so the replica of the latest
+// sample describes the code about 130 cycles before the cycle it is produced in.
+constexpr double kReplicaAgeCycles = 130.0;
+constexpr double kPhaseToleranceHalfChips = 2.0;
+
+double q88(uint32_t field) { return static_cast<int16_t>(field & 0xffffu) / 256.0; }
+
+struct Sample {
+  double cn0, esn0, doppler, doppler_word_hz, metric;
+  double true_doppler, phase_error;
+  bool valid;
+};
+
+// Received code position in chips at a given ADC cycle, as the harness builds it
+double true_chips(const SignalConfig& signal, double cycle, double period) {
+  const double time = cycle / signal.sample_rate;
+  const double doppler_integral = signal.doppler * time + 0.5 * signal.doppler_rate * time * time;
+  const double chips = signal.code_offset + signal.chip_rate * (time + doppler_integral /
+                                                                          signal.rf_frequency);
+  return std::fmod(chips, period);
+}
+
+// Raises tick and returns the cycle of its synchronized edge
+uint64_t pulse_tick(TopBench& bench) {
+  bench.set_tick_input(true);
+  const uint64_t edge = bench.cycle() + kTickSyncCycles;
+  bench.run(4);
+  bench.set_tick_input(false);
+  bench.run(4);
+  return edge;
+}
+
+}  // namespace
+
+void test_telemetry(VerilatedContext* context, const TestSetup& setup) {
+  TopBench bench(context, setup.signal, make_code(setup.code), setup.seed);
+  SpeedGuard speed(bench);
+  bench.watchdog().arm(setup.max_cycles);
+  ChainDriver chain(bench, setup);
+  Link link(bench, chain, setup);
+  bench.axis().set_ready_probability(1.0);
+  const SignalConfig& signal = setup.signal;
+  const double period = setup.code.period;
+
+  // NO ESTIMATE BEFORE LOCK
+  bench.hardware_reset(20);
+  bench.run(8);
+  if (!chain.program()) return;
+  chain.clear_causes();
+  chain.enable(true);
+  if (!link.run_until(APD_STATE_PN_SEARCH, link.cycles(2.0))) return;
+  bench.run(5000);
+  pulse_tick(bench);
+  const uint32_t early_ratio = bench.read(APD_TLM_RATIO);
+  const uint32_t early_phase = bench.read(APD_TLM_CODE_PHASE);
+  CHECK(APD_GET(early_phase, APD_TLM_CODE_PHASE_VALID) == 0, "telemetry valid in PN_SEARCH");
+  CHECK(APD_GET(early_ratio, APD_TLM_RATIO_CN0) == kNoRatio &&
+            APD_GET(early_ratio, APD_TLM_RATIO_ESN0) == kNoRatio,
+        "TLM_RATIO 0x%08x before the first long dump", early_ratio);
+
+  // SNAPSHOTS IN DATA_VALID
+  if (!link.run_until(APD_STATE_DATA_VALID, link.cycles(40.0))) {
+    CHECK(false, "DATA_VALID not reached");
+    return;
+  }
+  const uint32_t lock_len = bench.read(APD_CR_LOCK_LEN + APD_ACTIVE_OFFSET);
+  const unsigned verify_len = APD_GET(lock_len, APD_CR_LOCK_LEN_VERIFY_LEN);
+  const uint32_t hsym_rate = bench.read(APD_SS_HSYM_RATE + APD_ACTIVE_OFFSET);
+  const double symbol_rate = hsym_rate * (signal.sample_rate / 16.0) / 8589934592.0;
+  const double half_symbol_cycles = signal.sample_rate / (2.0 * signal.symbol_rate);
+  const uint64_t spacing = static_cast<uint64_t>(verify_len * half_symbol_cycles) + 977;
+  const unsigned count = static_cast<unsigned>(link_number("snapshots", 12));
+
+  std::vector<Sample> samples;
+  unsigned ratio_wrong = 0, doppler_wrong = 0, phase_wrong = 0, invalid = 0;
+  for (unsigned index = 0; index < count; ++index) {
+    bench.run(spacing);
+    const uint64_t edge = pulse_tick(bench);
+    const uint32_t ratio = bench.read(APD_TLM_RATIO);
+    const uint32_t doppler = bench.read(APD_TLM_DOPPLER);
+    const uint32_t phase = bench.read(APD_TLM_CODE_PHASE);
+    const int32_t word = static_cast<int32_t>(bench.read(APD_CR_DOPPLER));
+    const int16_t metric = static_cast<int16_t>(APD_GET(bench.read(APD_CR_LOCK), APD_CR_LOCK_METRIC));
+
+    Sample sample;
+    sample.valid = APD_GET(phase, APD_TLM_CODE_PHASE_VALID) != 0;
+    sample.cn0 = q88(APD_GET(ratio, APD_TLM_RATIO_CN0));
+    sample.esn0 = q88(APD_GET(ratio, APD_TLM_RATIO_ESN0));
+    sample.doppler = static_cast<int32_t>(doppler) / 16.0;
+    sample.doppler_word_hz = word * kDopplerLsb;
+    sample.metric = metric / 32768.0;
+    sample.true_doppler = signal.doppler + signal.doppler_rate * edge / signal.sample_rate;
+    const double expected_phase =
+        2.0 * true_chips(signal, static_cast<double>(edge) - kReplicaAgeCycles, period);
+    double error = APD_GET(phase, APD_TLM_CODE_PHASE_PHASE) - expected_phase;
+    error = std::remainder(error, 2.0 * period);
+    sample.phase_error = error;
+    invalid += sample.valid ? 0 : 1;
+
+    // ARITHMETIC AGAINST THE UNIT STATUS OF THE SAME SNAPSHOT
+    const double m = sample.metric;
+    if (m > 0.0 && m < 1.0) {
+      const double esn0 = 10.0 * std::log10(2.0 * m / (1.0 - m));
+      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
+      const double slack = kArithmeticDb + 1.0 / 256.0;
+      if (std::fabs(sample.esn0 - esn0) > slack || std::fabs(sample.cn0 - cn0) > slack) {
+        ++ratio_wrong;
+        std::printf("snapshot %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
+                    index, m, esn0, cn0, sample.esn0, sample.cn0);
+      }
+    }
+    if (std::fabs(sample.doppler - sample.doppler_word_hz) > kArithmeticHz) ++doppler_wrong;
+    if (std::fabs(error) > kPhaseToleranceHalfChips) ++phase_wrong;
+    std::printf("snapshot %u: C/N0 %.3f Es/N0 %.3f (m %.4f) Doppler %.2f Hz (word %.2f, true "
+                "%.2f) phase error %.2f half-chips\n",
+                index, sample.cn0, sample.esn0, m, sample.doppler, sample.doppler_word_hz,
+                sample.true_doppler, error);
+    samples.push_back(sample);
+  }
+  std::fflush(stdout);
+
+  // STATISTICS AGAINST THE STIMULUS
+  double esn0_sum = 0.0, cn0_sum = 0.0, doppler_sum = 0.0, doppler_square = 0.0, phase_sum = 0.0;
+  for (const Sample& sample : samples) {
+    esn0_sum += sample.esn0;
+    cn0_sum += sample.cn0;
+    const double error = sample.doppler - sample.true_doppler;
+    doppler_sum += error;
+    doppler_square += error * error;
+    phase_sum += sample.phase_error;
+  }
+  const double n = static_cast<double>(samples.size());
+  const double true_esn0 = es_n0_db(signal.cn0_dbhz, signal.symbol_rate);
+  const double ratio = std::pow(10.0, true_esn0 / 10.0);
+  const double true_m = ratio / (2.0 + ratio);
+  const double spread = 4.34 / (true_m * (1.0 - true_m) * std::sqrt(verify_len));
+  const double margin = 3.0 * spread / std::sqrt(n);
+  const double esn0_error = esn0_sum / n - true_esn0;
+  const double cn0_error = cn0_sum / n - signal.cn0_dbhz;
+  const double doppler_mean = doppler_sum / n;
+  const double doppler_spread =
+      std::sqrt(std::max(0.0, doppler_square / n - doppler_mean * doppler_mean));
+  Report::get().note("telemetry over %zu snapshots: Es/N0 error %+.3f dB, C/N0 error %+.3f dB "
+                     "(allowed -%.2f to +%.2f), Doppler error %+.2f Hz (rms spread %.2f Hz), "
+                     "code phase error %+.2f half-chips",
+                     samples.size(), esn0_error, cn0_error, kImplementationLossDb + margin,
+                     margin, doppler_mean, doppler_spread, phase_sum / n);
+  CHECK(invalid == 0, "%u snapshots in DATA_VALID not valid", invalid);
+  CHECK(ratio_wrong <= 1, "%u snapshots disagree with the lock metric", ratio_wrong);
+  CHECK(doppler_wrong <= samples.size() / 4, "%u snapshots disagree with the Doppler word",
+        doppler_wrong);
+  CHECK(phase_wrong == 0, "%u code phase snapshots more than %.1f half-chips off", phase_wrong,
+        kPhaseToleranceHalfChips);
+  CHECK(esn0_error <= margin && esn0_error >= -kImplementationLossDb - margin,
+        "mean Es/N0 %+.3f dB off the stimulus", esn0_error);
+  CHECK(cn0_error <= margin + kArithmeticDb && cn0_error >= -kImplementationLossDb - margin,
+        "mean C/N0 %+.3f dB off the stimulus", cn0_error);
+  CHECK(std::fabs(doppler_mean) <= 3.0 * doppler_spread / std::sqrt(n) + kArithmeticHz,
+        "mean Doppler %+.2f Hz off the stimulus", doppler_mean);
+}
+
+}  // namespace apd
