@@ -317,11 +317,11 @@ The detector runs in three phases.
   failed verification.
 
 ``carrier_supervisor_settled`` is asserted after ``settle_len`` consecutive
-updates with lock asserted in CARRIER_TRACK or later. Lock implies preliminary
-lock, and settled implies lock. On entry into CARRIER_SWEEP and below it the
-detector restarts in search with every flag clear. The flags clear on the
-first clock edge after the state changes, and the dumps restart one edge
-later. A running false-lock skip
+updates with lock asserted in CARRIER_TRACK or later, and falls in the same
+cycle as lock. Lock implies preliminary lock, and settled implies lock. On
+entry into CARRIER_SWEEP and below it the detector restarts in search with
+every flag clear. The flags clear on the first clock edge after the state
+changes, and the dumps restart one edge later. A running false-lock skip
 survives the entry and is cleared only below CARRIER_SWEEP.
 
 A beat note that crosses the short threshold while the sweep passes the signal
@@ -330,7 +330,9 @@ the verify dump, the residual averages C towards zero and the ratio test fails.
 If it does lock, the lock is real.
 
 After each long dump, C/P is formed by a 16-step shift-subtract unit and
-reported as ``lock_metric`` (signed Q1.15).
+reported as ``lock_metric`` (signed Q1.15). A ratio of magnitude 1 is out of
+that range and reads as +32767 (C = P, every Q zero) or -32767 (C = -P, every I
+zero). The value -32768 never occurs. A dump with P = 0 reads as 0.
 
 False-lock check
 ----------------
@@ -365,6 +367,14 @@ and Y (σ² the noise variance of one part). Over 8192 half-symbols the margin
 is 5.4 standard deviations. The turn between parts does not depend on the
 loop phase, so loop jitter does not reduce Y.
 
+The check relies on the half-symbol windows of symbol synchronization lining up
+with the Manchester halves. A window that is off by *t* samples of a
+half-symbol of *N* samples scales the part with the transition by about
+``1 - 4t/N``, so Y falls to zero at a quarter of a half-symbol (12 samples at
+216 ksym/s) and a true lock is then rejected. CARRIER_SWEEP is entered only
+after the timing has settled, or with the windows free-running on a carrier
+without data, where no sign changes.
+
 When the ratio test passes and this check fails, the loop integrators are
 cleared and the loop is held open for ``skip_len`` updates while the sweep runs.
 The lock detector does not integrate during the skip. This carries the sweep
@@ -393,6 +403,10 @@ the checker asserts.
 
 Configuration fields are copied at the strobe, so an apply takes effect at the
 next update as a whole.
+
+The sweep covers its range only with ``sweep_low`` below ``sweep_high`` and a
+``sweep_step`` of at least 1. Other values are accepted, but the sweep then
+stays near its start.
 
 Fixed-point formats and quantization
 ------------------------------------
@@ -447,8 +461,8 @@ Field                Bits    Meaning
 ``coh_ref``          16      coherent AGC level, 2^10 LSB² units
 ``agc_fast_shift``   5       AGC shift below CARRIER_TRACK
 ``agc_slow_shift``   5       AGC shift from CARRIER_TRACK on
-``prelock_len``      12      half-symbols per short dump, at least 1
-``verify_len``       16      half-symbols per long dump, at least 1
+``prelock_len``      12      half-symbols per short dump, 0 acts as 1
+``verify_len``       16      half-symbols per long dump, 0 acts as 1
 ``prelock_frac``     8       short threshold, 2^-8 units
 ``lock_frac``        8       long threshold, 2^-8 units
 ``falselock_frac``   8       false-lock tangent, Q2.6
@@ -472,20 +486,22 @@ Settings at the design point
 ----------------------------
 
 The design point is 216 ksym/s (Th = 2.3148 µs), 3.08 Mchip/s and BL = 500 Hz
-in track. The gains below give a pull-in BL of 1500 Hz (ζ = 0.707) at
-48.3 dB-Hz and a track BL of 500 Hz. They assume a baseband noise of about 256
-LSB rms per component and a shaped chip of about 64 rms, for which
-``arm_shift`` = 3 puts the part sums near 2^10 rms. Another level changes only
-``arm_shift`` (one step per 6 dB), and the AGC covers the rest. The first
-top-level test runs at 60 dB-Hz with a few kHz of Doppler and the sweep
-started near the signal. It keeps the loop gains and uses shorter dumps and
-higher thresholds, since the lock ratio in track is 0.70 there.
+in track, with acquisition at 48.3 dB-Hz across ±60 kHz. The design-point
+column is the register reset state. The gains give a pull-in BL of 1500 Hz
+(ζ = 0.707) at 48.3 dB-Hz and a track BL of 500 Hz. They assume a baseband
+noise of about 256 LSB rms per component and a shaped chip of about 64 rms, for
+which ``arm_shift`` = 3 puts the part sums near 2^10 rms. Another level changes
+only ``arm_shift`` (one step per 6 dB), and the AGC covers the rest.
+
+The strong-signal column is a programmed option for signals near 60 dB-Hz with
+a few kHz of Doppler. It keeps the loop gains and uses a narrow sweep, shorter
+dumps and higher thresholds, since the lock ratio in track is 0.70 there.
 
 ===================  ==============  ===============  ============================
-Field                60 dB-Hz test   48.3 dB-Hz       Meaning of the value
+Field                Design point    Strong signal    Meaning of the value
 ===================  ==============  ===============  ============================
-``sweep_low``        -51540          -773094          -4 kHz and -60 kHz
-``sweep_high``       51540           773094           +4 kHz and +60 kHz
+``sweep_low``        -773094         -51540           -60 kHz and -4 kHz
+``sweep_high``       773094          51540            +60 kHz and +4 kHz
 ``sweep_step``       916             916              120 kHz/s
 ``pull_k1``          60592           60592            g1 = 118.3
 ``pull_k1_shift``    9               9
@@ -502,14 +518,20 @@ Field                60 dB-Hz test   48.3 dB-Hz       Meaning of the value
 ``coh_ref``          1109            1109             η(48.3) x 8192
 ``agc_fast_shift``   8               8                τ = 128 and 946 updates
 ``agc_slow_shift``   11              11               τ = 7566 updates
-``prelock_len``      256             1024             0.59 ms and 2.4 ms
-``verify_len``       1024            8192             2.4 ms and 19 ms
-``prelock_frac``     77              18               0.30 and 0.070
-``lock_frac``        77              13               0.30 and 0.051
+``prelock_len``      1024            256              2.4 ms and 0.59 ms
+``verify_len``       8192            1024             19 ms and 2.4 ms
+``prelock_frac``     18              77               0.070 and 0.30
+``lock_frac``        13              77               0.051 and 0.30
 ``falselock_frac``   64              64               45°
 ``skip_len``         7200            7200             2.0 kHz of sweep
-``settle_len``       2048            4096             4.7 ms and 9.5 ms
+``settle_len``       4096            2048             9.5 ms and 4.7 ms
 ===================  ==============  ===============  ============================
+
+One pass across ±60 kHz takes 1.0 s at the design-point rate, and a full
+triangle from the start at zero takes 2.0 s. The supervisor therefore needs a
+CARRIER_SWEEP timeout above 2.0 s plus the time spent in failed
+verifications, and the design point uses 3.0 s. A verification takes one long
+dump (19 ms), and settled follows 9.5 ms of lock in track.
 
 At 48.3 dB-Hz the short dump has a false-alarm probability of 1.2 % and a
 detection probability of 90 % per dump while the loop holds the signal. The
@@ -550,7 +572,8 @@ turns it by the received offset and Doppler rate minus the NCO phase, which
 integrates the Doppler word with a delay of 21 samples, and adds Gaussian noise
 of 256 LSB rms per component. The testbench also plays the supervisor and
 issues the hsym strobes 1 to 3 cycles after the prompt. Gains come from the
-equations above. Every expected value comes from the stimulus (the offset, the
+equations above, except in the tests marked design-point registers, which load
+the register values of the design-point column as they stand. Every expected value comes from the stimulus (the offset, the
 false point, the sweep rate) or from this document (the despreader arithmetic
 and the latencies).
 
@@ -560,9 +583,9 @@ word in CODE_PULLIN, and the latencies of the Doppler word and the lock flags.
 =============  ===================================================================  ===========================================
 Test           Case                                                                 Result
 =============  ===================================================================  ===========================================
-pullin_60      60 dB-Hz, 3 kHz, 500 Hz/s, first top-level settings                  locked, 2φ 3.5° rms, mean -0.1°, 0.3 Hz
-sweep_51       51.3 dB-Hz, 12 kHz, 500 Hz/s, sweep ±16 kHz, 48.3 dB-Hz settings     locked at 0.064 s, 2φ 12.0° rms, 0.6 Hz
-pullin_48      48.3 dB-Hz, 2.5 kHz, 500 Hz/s, 48.3 dB-Hz settings                   locked, 2φ 21.1° rms over 0.1 s, 0.2 Hz
+pullin_60      60 dB-Hz, 3 kHz, 500 Hz/s, strong-signal settings                    locked, 2φ 3.4° rms, mean -0.1°, 0.3 Hz
+sweep_51       51.3 dB-Hz, 12 kHz, 500 Hz/s, design-point registers                  locked at 0.083 s, 2φ 12.0° rms, 0.6 Hz
+pullin_48      48.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                 locked, 2φ 21.1° rms over 0.1 s, 0.2 Hz
 falselock_50k  50 ksym/s, 54.7 dB-Hz, offset 51 kHz (false point at 1 kHz)          7 false locks rejected at 996 to 1004 Hz,
                                                                                     sweep resumed, never verified
 truelock_50k   50 ksym/s, 54.7 dB-Hz, 1 kHz                                         locked, no rejection, 2φ 5.5° rms
@@ -570,6 +593,8 @@ reset_60       reset in track with a sample in the first cycle after it         
 reentry_60     return to CARRIER_SWEEP from track at 12 kHz                         Doppler continuous, prelock after 0.6 ms
 beatnote_54    open loop, 54.7 dB-Hz, the sweep passes 2.5 kHz twice                prelock at 2275 and 2597 Hz, both
                                                                                     verifications failed, sweep resumed
+saturate_60    open loop, no noise, Q = 0, then a 90° phase step in track           lock_metric +32767, then -32767, and
+                                                                                    lock cleared by the dump after the step
 =============  ===================================================================  ===========================================
 
 Whether a beat note crosses the short threshold depends on the carrier phase
@@ -591,6 +616,7 @@ Not yet run
 
 - jitter at 48.7 and 54.7 dB-Hz against the double-precision model, and a
   closed-loop BL measurement,
-- a full pass across ±60 kHz at 48.3 dB-Hz,
+- a full pass across ±60 kHz at 48.3 dB-Hz (``sweep_full_48`` in
+  ``dv/tb/carrier_smoke/release.txt``, run by ``make release``),
 - synthesis and layout in the project flow,
 - the unit inside the top level.

@@ -174,6 +174,22 @@ window), which ends that half-symbol up to half a window late. The Latency
 table gives the sample that takes the step. Scans run only while the
 noncoherent loop steers the NCO.
 
+While ``hsym_rate`` is at least 59652324 (72 samples per half-symbol or less,
+above about 145 ksym/s), the windows reach every boundary, and a scan is made
+only after a block without transitions that brings the no-transition counter
+to half of ``notrans_len`` or more. At low C/N0 a block of random data can sum
+to zero or less by chance, and a step would throw a settled loop half a window
+off. In our runs at 48.7 dB-Hz and 216 ksym/s such a block came every 25 to 35
+blocks of 1024.
+
+The late scan is still needed at these rates. A pull-in that starts near
+midway between boundaries can see no transitions for all of ``notrans_len``,
+and without a step the no-transition flag then stops the loop there. The
+windows free-run off the Manchester halves, and the false-lock check of carrier
+recovery rejects the true lock. We saw this at 60 dB-Hz in ``top.top_reset_hw``
+(``scan_len`` 64, ``notrans_len`` 512), where every block of pull-in summed
+below zero.
+
 A step clears the loop integrator and offset, and restarts the settle test.
 During a long pull-in from the wrong side the integrator charges in one
 direction, and after the step it would push the loop away from the new
@@ -193,7 +209,9 @@ set the loop is held at zero offset, scans stop and the NCO free-runs at
 
 ``notrans_len`` must cover a whole scan of the half-symbol, that is at least
 ``scan_len * ceil(2^31 / quarter)`` half-symbols. Otherwise a slow signal with
-data can be taken for a carrier without data.
+data can be taken for a carrier without data. At 72 samples per half-symbol or
+less the scan starts at half of ``notrans_len``, so there it must be at least
+twice this figure.
 
 Settling
 ~~~~~~~~
@@ -226,6 +244,13 @@ passed and the last scan block had transitions, and only in CODE_PULLIN to
 CARRIER_TRACK. Two blocks are needed because a loop that overshoots can cross
 zero in the middle of one block and pass it. A scan step or entry to
 CODE_PULLIN clears both results and restarts the block.
+
+Note that the test judges the mean over a block, while the loop wanders within
+it. At 48.7 dB-Hz the design-point loop wanders by about a sample rms with a
+correlation time of tens of milliseconds, so the timing at the moment settled
+rises can be several samples off even when the block means pass. Runs with
+blocks of 8192 and 32768 and with other gains, including a loop narrowed after
+settling, gave no more reliable flag at 48.7 dB-Hz (see Verification).
 
 The status field ``timing_error`` is a separate running average,
 ``average += ((e << 8) - average) >>> 7``, kept for the host only.
@@ -338,7 +363,9 @@ decisive earlier. Up to ``1.25 ambig_len`` symbols are delivered with the wrong
 pairing before ``symsync_supervisor_resolved`` drops, against two blocks with
 disjoint blocks. The rate of false drops per decision is unchanged, and
 decisions come four times as often. Losing lock clears the quarter history.
-Leaving SYMBOL_SYNC and DATA_VALID, or a DTTL restart, clears the resolution.
+Leaving SYMBOL_SYNC and DATA_VALID, or a DTTL restart, clears the resolution,
+and ``symsync_supervisor_resolved`` falls in the same cycle as the state
+leaves them.
 
 Amplitude and soft symbols
 --------------------------
@@ -441,42 +468,50 @@ Last boundary of a settle block, C closed at *n*     ``timing_settled`` updated 
 Settings at the design points
 -----------------------------
 
-All three points run at 216 ksym/s and 3.08 Mchip/s with 48.225 samples per
-half-symbol (``hsym_rate`` = 89060442). ``arm_shift`` assumes a prompt signal
-amplitude near 2^11 per sample. The loop gains follow the noncoherent slope,
-which falls with C/N0, and the block lengths follow from the error statistics
-given above.
+Every column runs at 216 ksym/s and 3.08 Mchip/s with 48.225 samples per
+half-symbol (``hsym_rate`` = 89060442). The design-point column is the register
+reset state and serves acquisition at 48.3 dB-Hz and the carrier jitter
+measurement at 48.7 dB-Hz. The 60 dB-Hz column is the strong-signal option,
+which settles in a few milliseconds. ``arm_shift`` assumes a prompt signal
+amplitude near 2^11 per sample.
 
-=================== ========= =========== =========== ==============================
-Field               60 dB-Hz  51.3 dB-Hz  48.7 dB-Hz  Note
-=================== ========= =========== =========== ==============================
-``timing_kp_shift`` 14        16          15
-``timing_ki_shift`` 24        31          29          damping 0.8 to 1.0
-``dttl_kp_shift``   5         8           8
-``dttl_ki_shift``   14        23          23
-``dttl_window``     2         2           2           quarter half-symbol
-``arm_shift``       4         4           4
-``settle_len``      512       8192        16384       boundaries per block
-``settle_thresh``   10890     2723        1604        *z* = 3, 3 and 2.5
-``scan_len``        64        1024        1024
-``notrans_len``     512       16384       16384
-``lock_shift``      8         8           10
-``lock_thresh``     16        4           3           1/16 soft LSB
-``ambig_len``       64        1024        2560        symbols
-``ambig_margin``    16        105         175
-``amp_ref``         16        16          16          soft LSB
-``amp_shift``       3         3           3
-=================== ========= =========== =========== ==============================
+=================== ============ =========== ========= ===========================
+Field               Design point 51.3 dB-Hz  60 dB-Hz  Note
+=================== ============ =========== ========= ===========================
+``timing_kp_shift`` 15           16          14
+``timing_ki_shift`` 29           31          24        damping 0.8 to 1.0
+``dttl_kp_shift``   8            8           5
+``dttl_ki_shift``   23           23          14
+``dttl_window``     2            2           2         quarter half-symbol
+``arm_shift``       4            4           4
+``settle_len``      16384        8192        512       boundaries per block
+``settle_thresh``   1604         2723        10890     *z* = 2.5, 3 and 3
+``scan_len``        1024         1024        64
+``notrans_len``     16384        16384       512
+``lock_shift``      10           8           8
+``lock_thresh``     3            4           16        1/16 soft LSB
+``ambig_len``       2560         1024        64        symbols
+``ambig_margin``    175          105         16
+``amp_ref``         16           16          16        soft LSB
+``amp_shift``       3            3           3
+=================== ============ =========== ========= ===========================
 
-At 51.3 dB-Hz the half-symbol error probability is 0.21 and at 48.7 dB-Hz it
-is 0.28, which gives the ``ambig_len`` and ``ambig_margin`` values by the rule
-in the resolver section. At 48.7 dB-Hz the lock metric is small and noisy, so
-it is averaged longer and compared with a lower threshold. Otherwise lock drops
-for a few boundaries now and then, each drop clears the quarter history, and
-the resolver never completes a block. With these settings the noncoherent loop
-settles in 17,000 to 27,000 half-symbols at 51.3 dB-Hz (40 to 60 ms) and in
-33,000 to 48,000 at 48.7 dB-Hz, where it is not yet reliable (see
-Verification). The supervisor timeout for CODE_PULLIN must allow for this.
+Held at fixed gains in one run each at 48.7 dB-Hz, the loop wandered by
+0.85 sample rms at 15 and 29 and by 0.65 at 16 and 31. The narrower loop pulls
+in too slowly from offsets near half a half-symbol, so the design point keeps
+15 and 29.
+
+The half-symbol error probability is 0.21 at 51.3 dB-Hz and 0.28 at
+48.7 dB-Hz, which gives the ``ambig_len`` and ``ambig_margin`` values by the
+rule in the resolver section. At 48.7 dB-Hz the lock metric is small and noisy,
+so it is averaged longer and compared with a lower threshold. Otherwise lock
+drops for a few boundaries now and then, each drop clears the quarter history,
+and the resolver never completes a block.
+
+With these settings the noncoherent loop settles in about 24,600 half-symbols
+at 51.3 dB-Hz (57 ms) and in 32,800 to 82,000 at 48.7 dB-Hz (76 to 190 ms), see
+Verification. The supervisor timeout for CODE_PULLIN at the design point is
+0.5 s to allow for this.
 
 At 60 ksym/s ``timing_kp_shift``, ``timing_ki_shift`` and ``arm_shift`` are
 16, 22 and 6 at 60 dB-Hz, and at 30 ksym/s they are 18, 26 and 7.
@@ -515,34 +550,49 @@ below 0.06 of a half-symbol (2.9 samples at 216 ksym/s), and that this mean
 stays below 0.09 while it is asserted. The mean error after pull-in and in
 DATA_VALID must be below 0.03 of a half-symbol (1.45 samples). The sign check
 allows three times the coherent BPSK error count plus four standard
-deviations. Runs are at 60 dB-Hz with the settings above unless stated.
+deviations. The 48.7 dB-Hz runs use the design-point settings with no
+override, the 60 dB-Hz runs the strong-signal column, and the 51.3 dB-Hz runs
+that column. All figures are from ``make test`` (``dv/tb/symsync_smoke``).
 
 ========================== ================================ ========= ======= ======= ======= ======= =========
 Test                       Case                             Settled   Error   Error   Lock,   Error   Sign
                                                             (hsym)    at rise after   resolve data    errors
                                                                       (samp.) pull-in (hsym)  (samp.) /2000
 ========================== ================================ ========= ======= ======= ======= ======= =========
-chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3092 0.3-2.5 0.3-1.3 193-223 0.5-0.7 1-5
-chain_doppler_60k          +60 kHz before carrier lock      1107      0.72    0.55    200     0.63    7
-chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.63    1.73    182     1.15    0
-chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.62    1.22    182     1.65    0
-chain_51dbhz               51.3 dB-Hz, offset 0.3           26643     0.38    1.12    2139    0.35    287
-chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.77    0.28    2181    0.44    277
-chain_48dbhz               48.7 dB-Hz, offset 0.3           48147     1.42    0.60    5971    0.58    464
-chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4 (xfail)   33811     3.30    0.83    5589    0.27    417
+chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3604 0.3-2.1 0.4-1.3 194-225 0.4-0.7 1-7
+chain_doppler_60k          +60 kHz before carrier lock      1811      1.87    0.43    206     0.60    10
+chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.63    1.45    183     1.26    0
+chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.62    1.32    181     2.01    0
+chain_51dbhz               51.3 dB-Hz, offset 0.3           24596     0.60    0.31    2111    0.38    317
+chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.77    1.02    2136    0.77    318
+chain_48dbhz_offset_000    48.7 dB-Hz, offset 0 (xfail)     32788     0.77    2.32    5377    1.71    464
+chain_48dbhz_offset_125    48.7 dB-Hz, offset 1/8           32788     0.80    1.22    5333    0.41    448
+chain_48dbhz_offset_250    48.7 dB-Hz, offset 1/4           32788     0.66    0.67    6942    0.26    447
+chain_48dbhz_offset_375    48.7 dB-Hz, offset 3/8 (xfail)   65556     0.27    1.82    5560    1.54    435
+chain_48dbhz_offset_500    48.7 dB-Hz, offset 1/2           81940     0.40    0.69    6618    0.30    459
+chain_48dbhz_offset_625    48.7 dB-Hz, offset 5/8           81940     1.98    0.29    5902    0.34    450
+chain_48dbhz_offset_750    48.7 dB-Hz, offset 3/4 (xfail)   49172     4.62    1.28    5918    0.57    439
+chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8 (xfail)   32788     0.66    2.48    6011    1.56    459
+chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     1.48    0.50    5606    0.70    463
+chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           49172     0.32    0.33    5452    0.34    428
 ========================== ================================ ========= ======= ======= ======= ======= =========
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
 and 347 samples), so their limits are larger. Ideal coherent BPSK gives about
 264 sign errors in 2000 symbols at 51.3 dB-Hz and 407 at 48.7 dB-Hz.
 
-At 51.3 dB-Hz four seeds with these settings pass every check. At 48.7 dB-Hz
-two of four pass. On a third (``chain_48dbhz_offset_400``) the settle test
-passes two blocks while the mean error of the last 64 strobes is 3.3 samples,
-over the 2.9-sample limit, and rises to 4.5 while settled. On the fourth the
-loop has not settled after 70,000 half-symbols. In all of them the DTTL, the
-resolver and the soft symbols meet their checks once they start. The earlier
-fixed threshold declared settled at 7.5 samples at 51.3 dB-Hz.
+At 48.7 dB-Hz six of the ten runs pass every check, and the DTTL locks and
+resolves the ambiguity in all ten. Four are known issues. In
+``chain_48dbhz_offset_750`` the settle test passes two blocks while the last 64
+strobes are 4.6 samples off. In the other three the noncoherent loop is about
+2 samples off at the end of pull-in, over the 1.45-sample limit, and the DTTL
+has not removed the rest when the DATA_VALID measurement starts. The cause is
+the slow wander of the noncoherent loop at this C/N0, which the block test
+cannot see (see Settling). ``chain_48dbhz_offset_400``, the earlier known
+issue, now passes. It settled after 33,811 half-symbols in its earlier run and
+after 49,172 now, with the design-point settings in both. The earlier run also
+had false scan steps after settling, which no longer occur at 216 ksym/s. We
+have not traced which change moved its settle time.
 
 ========================== ======================================================================
 Test                       Result
@@ -553,17 +603,17 @@ slip_and_restart           a half-symbol slip drops the resolution after 112 hal
                            bound is 2.5 ``ambig_len`` = 160), it returns with the right parity
                            128 half-symbols later, and a DTTL restart clears lock and resolution
 reset_in_data              outputs quiet during reset in DATA_VALID, lock and correct symbols after
-no_transition              asserted 508 half-symbols into CODE_PULLIN on a carrier without data, held in
+no_transition              asserted 512 half-symbols into CODE_PULLIN on a carrier without data, held in
                            CARRIER_SWEEP, cleared below CODE_PULLIN
+signal_loss                signal removed in DATA_VALID, lock drops after 254 half-symbols (the bound
+                           is 4 x 2^lock_shift = 1024), stays low for 96% of the next 1024, and
+                           returns 83 half-symbols after the signal does
 ========================== ======================================================================
 
 The bound checker ``apd_symsync_checker`` asserts the strobe spacing in every
 state, between ``2^32 / (1.25 hsym_rate)`` samples and
 ``(2^32 + 2 quarter) / (0.75 hsym_rate)`` samples plus two, while the rate is in
-the supported range and unchanged since the previous strobe. With the scan step
-added to the phase instead of subtracted, the lower bound fails during
-CODE_PULLIN in every 216 ksym/s chain test, because a step then ends a
-half-symbol after about 24 samples. It also asserts
+the supported range and unchanged since the previous strobe. It also asserts
 the strobe position in the slot, the alternation of ``second`` while resolved,
 exactly one symbol 8 cycles after each second-half strobe in DATA_VALID and
 none otherwise, the symmetric saturation, and the states in which each level

@@ -31,15 +31,15 @@ module apd_symsync_checker
   // moves the phase back by at most half a window. Both bounds hold in every
   // state for a rate in the supported range that has not changed since the
   // previous strobe.
-  longint unsigned samples_q;
-  longint unsigned longest;
-  longint unsigned shortest;
-  longint unsigned scan_step;
-  logic [HsymRateWidth-1:0] rate_q;
-  logic            strobe_seen_q;
-  logic            rate_held;
-  logic            previous_second_q;
-  logic            resolved_held_q;
+  longint unsigned                     samples_q;
+  longint unsigned                     longest;
+  longint unsigned                     shortest;
+  longint unsigned                     scan_step;
+  logic            [HsymRateWidth-1:0] rate_q;
+  logic                                strobe_seen_q;
+  logic                                rate_held;
+  logic                                previous_second_q;
+  logic                                resolved_held_q;
 
   assign scan_step = 2 * (((12 * longint'(hostif_symsync_cfg.hsym_rate)) > (64'd1 << 30)) ?
       (64'd1 << 30) : (12 * longint'(hostif_symsync_cfg.hsym_rate)));

@@ -305,7 +305,7 @@ module apd_carrier_lockdet
     end
   end
 
-  assign carrier_supervisor_settled = settled_q;
+  assign carrier_supervisor_settled = settled_q && lock_q;  // falls with lock in one cycle
 
   // LOCK METRIC
   logic        [    DumpWidth:0] remainder_q;

@@ -44,6 +44,15 @@ module apd_symsync
   // old position would push against the loop at the new one.
   assign loop_clear = pullin_entry || dttl_restart || scan_step || !(timing_run || dttl_run);
 
+  // Up to 72 samples per half-symbol the windows reach every boundary, so a
+  // scan waits for half of notrans_len without transitions. At low C/N0 a
+  // block of random data can sum to zero or less by chance, and a step would
+  // then throw a settled loop half a window off.
+  localparam logic [HsymRateWidth-1:0] ScanRateLimit = 32'd59652324;  // ceil(2^31 / 36)
+
+  logic scan_allowed;
+  assign scan_allowed = hostif_symsync_cfg.hsym_rate < ScanRateLimit;
+
   // Fast reacquisition changes nothing in this unit
   logic unused_fast_reacq;
   assign unused_fast_reacq = supervisor_symsync_ctrl.fast_reacq;
@@ -94,6 +103,7 @@ module apd_symsync
       .sample_flags (sample_flags),
       .sample       (sample_q),
       .loop_run     (timing_run),
+      .scan_allowed (scan_allowed),
       .pullin       (pullin),
       .track_range  (track_range),
       .restart      (pullin_entry),

@@ -153,7 +153,7 @@ module apd_symsync_ambiguity
     end
   end
 
-  assign resolved   = resolved_q;
+  assign resolved   = resolved_q && active;  // drops with the state
   assign mid_parity = mid_parity_q;
   assign count_even = count_even_q;
   assign count_odd  = count_odd_q;

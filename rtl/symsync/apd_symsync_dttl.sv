@@ -349,7 +349,7 @@ module apd_symsync_dttl
   assign boundary_valid = boundary_valid_q;
   assign boundary_parity = boundary_parity_q;
   assign boundary_transition = boundary_transition_q;
-  assign lock = dttl_run && (metric_q[AverageWidth-1:8] >= signed'(lock_thresh));
+  assign lock = dttl_run && (signed'(metric_q[AverageWidth-1:8]) >= signed'(lock_thresh));
   assign lock_metric = metric_q[AverageWidth-1:8];
   assign gain = gain_reg_q[GainRegWidth-1-:GainWidth];
   assign symbol = symbol_q;

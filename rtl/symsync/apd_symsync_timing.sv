@@ -9,6 +9,7 @@ module apd_symsync_timing
     input  window_flags_t                  sample_flags,
     input  prompt_cplx_t                   sample,
     input  logic                           loop_run,       // noncoherent loop may steer
+    input  logic                           scan_allowed,   // long half-symbols, every block
     input  logic                           pullin,         // CODE_PULLIN
     input  logic                           track_range,    // CODE_PULLIN to CARRIER_TRACK
     input  logic                           restart,        // entry to CODE_PULLIN
@@ -507,12 +508,20 @@ module apd_symsync_timing
   logic signed [BlockSumWidth-1:0] block_next;
   logic        [             16:0] notrans_count_q;
   logic                            notrans_q;
+  logic        [             17:0] notrans_twice;
+  logic                            scan_late;
   logic                            block_end;
   logic                            block_has_transitions;
 
   assign block_next = block_sum_q + BlockSumWidth'(ratio_value);
   assign block_end = boundary_done && (block_count_q + 12'd1 >= scan_len);
   assign block_has_transitions = block_next > 0;
+
+  // Short half-symbols scan only from half of notrans_len on. A pull-in that
+  // starts near midway between boundaries can go that long without a
+  // transition, and the no-transition flag would then stop the loop there.
+  assign notrans_twice = {notrans_count_q + {5'd0, scan_len}, 1'b0};
+  assign scan_late = notrans_twice >= {2'd0, notrans_len};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,7 +537,7 @@ module apd_symsync_timing
       notrans_count_q    <= '0;
       scan_step_q        <= 1'b0;
     end else begin
-      scan_step_q <= block_end && !block_has_transitions && loop_run;
+      scan_step_q <= block_end && !block_has_transitions && loop_run && (scan_allowed || scan_late);
       if (block_end) begin
         block_count_q      <= '0;
         block_sum_q        <= '0;

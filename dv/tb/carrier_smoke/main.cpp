@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "../../../sw/include/apd_regs.h"
 #include "Vapd_carrier.h"
 #include "check.h"
 #include "options.h"
@@ -90,6 +91,40 @@ Gain split_gain(double gain) {
   return {static_cast<uint32_t>(mantissa), static_cast<uint32_t>(shift)};
 }
 
+#define RESET_FIELD(reg, field) \
+  static_cast<uint64_t>((APD_##reg##_RESET & APD_##reg##_##field##_MASK) >> APD_##reg##_##field##_SHIFT)
+
+// Design-point settings, which are the register reset values, in configuration order
+void configure_design_point(Vapd_carrier& top) {
+  pack(top.hostif_carrier_cfg,
+       {{32, RESET_FIELD(CR_SWEEP_LOW, SWEEP_LOW)},
+        {32, RESET_FIELD(CR_SWEEP_HIGH, SWEEP_HIGH)},
+        {24, RESET_FIELD(CR_SWEEP_STEP, SWEEP_STEP)},
+        {16, RESET_FIELD(CR_PULL_K1, PULL_K1)},
+        {6, RESET_FIELD(CR_PULL_K1, PULL_K1_SHIFT)},
+        {16, RESET_FIELD(CR_PULL_K2, PULL_K2)},
+        {6, RESET_FIELD(CR_PULL_K2, PULL_K2_SHIFT)},
+        {16, RESET_FIELD(CR_TRACK_K1, TRACK_K1)},
+        {6, RESET_FIELD(CR_TRACK_K1, TRACK_K1_SHIFT)},
+        {16, RESET_FIELD(CR_TRACK_K2, TRACK_K2)},
+        {6, RESET_FIELD(CR_TRACK_K2, TRACK_K2_SHIFT)},
+        {16, RESET_FIELD(CR_TRACK_K3, TRACK_K3)},
+        {6, RESET_FIELD(CR_TRACK_K3, TRACK_K3_SHIFT)},
+        {5, RESET_FIELD(CR_ARM, ARM_SHIFT)},
+        {16, RESET_FIELD(CR_ARM, ARM_REF)},
+        {16, RESET_FIELD(CR_COHERENT, COH_REF)},
+        {5, RESET_FIELD(CR_COHERENT, AGC_FAST_SHIFT)},
+        {5, RESET_FIELD(CR_COHERENT, AGC_SLOW_SHIFT)},
+        {12, RESET_FIELD(CR_LOCK_LEN, PRELOCK_LEN)},
+        {16, RESET_FIELD(CR_LOCK_LEN, VERIFY_LEN)},
+        {8, RESET_FIELD(CR_LOCK_FRAC, PRELOCK_FRAC)},
+        {8, RESET_FIELD(CR_LOCK_FRAC, LOCK_FRAC)},
+        {8, RESET_FIELD(CR_LOCK_FRAC, FALSELOCK_FRAC)},
+        {16, RESET_FIELD(CR_SETTLE, SKIP_LEN)},
+        {16, RESET_FIELD(CR_SETTLE, SETTLE_LEN)}});
+  apd::Report::get().note("config: register reset values (design point)");
+}
+
 // STIMULUS AND LOOP SETTINGS
 struct Scenario {
   std::string name;
@@ -124,6 +159,8 @@ struct Scenario {
   double resume_window_s;
   double mean_max_deg;
   double capture_range_hz;
+  double noise_scale;
+  double phase_step_cycles;
 };
 
 Scenario read_scenario(const apd::Plusargs& args) {
@@ -160,6 +197,8 @@ Scenario read_scenario(const apd::Plusargs& args) {
   s.open_loop = args.has("open_loop");
   s.resume_window_s = args.number("resume_window", 0.004);
   s.capture_range_hz = args.number("capture_range", 3000.0);
+  s.noise_scale = args.number("noise_scale", 1.0);
+  s.phase_step_cycles = args.number("phase_step", 0.0);
   return s;
 }
 
@@ -244,7 +283,8 @@ class Baseband {
     const double t_next = static_cast<double>(index_ + 1) / kSampleRate;
     const int64_t half_next = static_cast<int64_t>(std::floor(t_next * 2.0 * s_.symbol_rate));
 
-    const double true_cycles = s_.offset_hz * t + 0.5 * s_.rate_hz_s * t * t + s_.phase_cycles;
+    const double true_cycles =
+        s_.offset_hz * t + 0.5 * s_.rate_hz_s * t * t + s_.phase_cycles + phase_step_;
     const double error = 2.0 * kPi * (true_cycles - nco_cycles_);
     const double level = amplitude_ * chip_value_ * manchester;
     const auto quantize = [](double value) {
@@ -253,8 +293,9 @@ class Baseband {
     };
 
     Sample out;
-    out.re = quantize(level * std::cos(error) + kNoiseRms * rng_.normal());
-    out.im = quantize(level * std::sin(error) + kNoiseRms * rng_.normal());
+    const double noise = kNoiseRms * s_.noise_scale;
+    out.re = quantize(level * std::cos(error) + noise * rng_.normal());
+    out.im = quantize(level * std::sin(error) + noise * rng_.normal());
     out.shaped = chip_value_ * kShapedAmplitude;
     out.ends_half_symbol = half_next != half;
     out.second_half = (half % 2) != 0;
@@ -270,6 +311,8 @@ class Baseband {
     return out;
   }
 
+  void step_phase(double cycles) { phase_step_ += cycles; }
+
  private:
   const Scenario& s_;
   apd::Rng rng_;
@@ -281,6 +324,7 @@ class Baseband {
   int chip_value_ = 1;
   int data_ = 1;
   double nco_cycles_ = 0.0;
+  double phase_step_ = 0.0;
 };
 
 uint64_t pack_replica(const Baseband::Sample& sample) {
@@ -314,7 +358,15 @@ int main(int argc, char** argv) {
   const uint64_t seed = static_cast<uint64_t>(args.integer("seed", 1));
 
   auto top = std::make_unique<Vapd_carrier>(context.get());
-  configure(*top, s);
+  const std::string settings = args.text("settings", "computed");
+  if (settings == "design_point") {
+    configure_design_point(*top);
+  } else if (settings == "computed") {
+    configure(*top, s);
+  } else {
+    report.fail("unknown settings %s", settings.c_str());
+    return report.finish();
+  }
   Baseband baseband(s, seed);
   apd::Rng timing_rng(seed, "hsym_delay");
 
@@ -386,6 +438,10 @@ int main(int argc, char** argv) {
   uint64_t verify_count = 0;
   double phase_sum = 0.0, phase_square = 0.0, frequency_error_sum = 0.0;
   uint64_t measured = 0;
+  int metric_now = 0;
+  int metric_before_step = 0;
+  double phase_step_time = -1.0;
+  bool phase_stepped = false;
 
   // After a reset or a carrier loss the acquisition is judged again from the start
   const auto start_over = [&](int32_t doppler_before) {
@@ -405,6 +461,13 @@ int main(int argc, char** argv) {
     const Baseband::Sample sample = baseband.next(doppler);
     const int hsym_delay = 1 + static_cast<int>(timing_rng.below(3));
     const double now = static_cast<double>(sample_index) / kSampleRate;
+
+    if (!phase_stepped && phase_step_time >= 0.0 && now >= phase_step_time) {
+      metric_before_step = metric_now;
+      baseband.step_phase(s.phase_step_cycles);
+      phase_stepped = true;
+      report.note("%.4f s: carrier phase stepped by %.3f cycles", now, s.phase_step_cycles);
+    }
 
     if (!reset_done && s.reset_at_s > 0.0 && now >= s.reset_at_s && state >= kCarrierTrack) {
       reset_pending = true;
@@ -511,12 +574,18 @@ int main(int argc, char** argv) {
       if (lock && !last_lock && !lock_seen) {
         lock_seen = true;
         lock_time = now;
+        // Three quarters into the first monitor dump, which then still passes
+        if (s.phase_step_cycles != 0.0) {
+          phase_step_time = now + 0.75 * s.verify_len / (2.0 * s.symbol_rate);
+        }
       }
       if (!lock && last_lock) ++lock_losses;
       last_prelock = prelock;
       last_lock = lock;
 
       const int falselocks = static_cast<int>(top->carrier_hostif_status[0] & 0xff);
+      metric_now = static_cast<int16_t>((top->carrier_hostif_status[0] >> 24) |
+                                         ((top->carrier_hostif_status[1] & 0xff) << 8));
       if (state == kCarrierVerify) {
         verify_sum += doppler_now * kDopplerLsb;
         ++verify_count;
@@ -594,7 +663,7 @@ int main(int argc, char** argv) {
     }
     const bool disturbances_done =
         (s.reset_at_s <= 0.0 || reset_done) && (s.reentry_at_s <= 0.0 || reentry_done);
-    if (s.name != "falselock" && disturbances_done && settled_start >= 0.0 &&
+    if (s.name != "falselock" && s.name != "saturate" && disturbances_done && settled_start >= 0.0 &&
         now >= settled_start + s.measure_s) {
       measurement_done = true;
       break;
@@ -611,7 +680,8 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(prompt_count), prelock_time, lock_time, settled_time);
   CHECK(prompt_count > 0 && prompt_errors == 0, "every prompt matches the despreader arithmetic");
   CHECK(!doppler_nonzero_early, "Doppler word is zero in CODE_PULLIN");
-  CHECK(doppler_updates > 0 && flag_changes > 0 && latency_errors == 0,
+  // The saturation case holds the Doppler word at zero, so it checks only the flag latency
+  CHECK((doppler_updates > 0 || s.name == "saturate") && flag_changes > 0 && latency_errors == 0,
         "%llu Doppler updates and %llu flag changes at their documented latency",
         static_cast<unsigned long long>(doppler_updates),
         static_cast<unsigned long long>(flag_changes));
@@ -640,6 +710,16 @@ int main(int argc, char** argv) {
       CHECK(std::fabs(rejection.nco_hz - false_point) < 100.0,
             "rejected lock at %.1f Hz is the false point %.1f Hz", rejection.nco_hz, false_point);
     }
+  } else if (s.name == "saturate") {
+    // A dump with Q = 0 has C = P, and one with I = 0 has C = -P. Both ratios
+    // are out of the Q1.15 range and must read as the saturated values.
+    CHECK(lock_seen, "lock verified on the noiseless carrier");
+    CHECK(phase_stepped && metric_before_step == 32767,
+          "lock_metric saturates at +32767 with Q = 0 (read %d before the step)",
+          metric_before_step);
+    CHECK(metric_now == -32767, "lock_metric saturates at -32767 with I = 0 (read %d at the end)",
+          metric_now);
+    CHECK(!top->carrier_supervisor_lock, "lock cleared by the dump with I = 0");
   } else if (s.name == "beatnote") {
     CHECK(prelock_rises >= 1, "beat note crossed the short threshold (%d prelocks)", prelock_rises);
     CHECK(!lock_seen, "beat note never verified");

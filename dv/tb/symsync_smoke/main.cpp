@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../../../sw/include/apd_regs.h"
 #include "Vapd_symsync.h"
 #include "verilated.h"
 
@@ -60,25 +61,51 @@ class Packer {
   int position_;
 };
 
+#define RESET_FIELD(reg, field) \
+  static_cast<int>((APD_##reg##_RESET & APD_##reg##_##field##_MASK) >> APD_##reg##_##field##_SHIFT)
+
+// Defaults are the design-point settings, read from the register reset values.
 struct Config {
   uint32_t hsym_rate;
-  int timing_kp_shift = 14;
-  int timing_ki_shift = 24;
-  int dttl_kp_shift = 5;
-  int dttl_ki_shift = 14;
-  int dttl_window = 2;
-  int arm_shift = 4;
-  int settle_len = 512;
-  int settle_thresh = 10890;
-  int scan_len = 64;
-  int notrans_len = 512;
-  int lock_shift = 8;
-  int lock_thresh = 16;
-  int ambig_len = 64;
-  int ambig_margin = 16;
-  int amp_ref = 16;
-  int amp_shift = 3;
+  int timing_kp_shift = RESET_FIELD(SS_LOOP_GAIN, TIMING_KP_SHIFT);
+  int timing_ki_shift = RESET_FIELD(SS_LOOP_GAIN, TIMING_KI_SHIFT);
+  int dttl_kp_shift = RESET_FIELD(SS_LOOP_GAIN, DTTL_KP_SHIFT);
+  int dttl_ki_shift = RESET_FIELD(SS_LOOP_GAIN, DTTL_KI_SHIFT);
+  int dttl_window = RESET_FIELD(SS_DTTL, DTTL_WINDOW);
+  int arm_shift = RESET_FIELD(SS_DTTL, ARM_SHIFT);
+  int settle_len = RESET_FIELD(SS_SETTLE, SETTLE_LEN);
+  int settle_thresh = RESET_FIELD(SS_SETTLE, SETTLE_THRESH);
+  int scan_len = RESET_FIELD(SS_SCAN, SCAN_LEN);
+  int notrans_len = RESET_FIELD(SS_SCAN, NOTRANS_LEN);
+  int lock_shift = RESET_FIELD(SS_LOCK, LOCK_SHIFT);
+  int lock_thresh = RESET_FIELD(SS_LOCK, LOCK_THRESH);
+  int ambig_len = RESET_FIELD(SS_AMBIGUITY, AMBIG_LEN);
+  int ambig_margin = RESET_FIELD(SS_AMBIGUITY, AMBIG_MARGIN);
+  int amp_ref = RESET_FIELD(SS_AMPLITUDE, AMP_REF);
+  int amp_shift = RESET_FIELD(SS_AMPLITUDE, AMP_SHIFT);
 };
+
+// Strong-signal settings (60 dB-Hz column of the unit document)
+Config strong_signal() {
+  Config c;
+  c.timing_kp_shift = 14;
+  c.timing_ki_shift = 24;
+  c.dttl_kp_shift = 5;
+  c.dttl_ki_shift = 14;
+  c.settle_len = 512;
+  c.settle_thresh = 10890;
+  c.scan_len = 64;
+  c.notrans_len = 512;
+  c.lock_shift = 8;
+  c.lock_thresh = 16;
+  c.ambig_len = 64;
+  c.ambig_margin = 16;
+  c.dttl_window = 2;
+  c.arm_shift = 4;
+  c.amp_ref = 16;
+  c.amp_shift = 3;
+  return c;
+}
 
 // SIGNAL MODEL
 class Stimulus {
@@ -145,6 +172,7 @@ class Stimulus {
   }
   // Moves every later boundary by a number of half-symbols (a half-symbol slip).
   void slip(double halves) { start_ += halves * half_length_; }
+  void set_amplitude(double amplitude) { amplitude_ = amplitude; }
   void set_carrier(double doppler, double phase) {
     doppler_ = doppler;
     phase_ = phase;
@@ -428,9 +456,11 @@ void test_chain(double symbol_rate, double offset, double cn0, double doppler, u
   long settle_sample = -1;
   double settle_error = 0;
   double settled_worst = 0;
-  long limit = static_cast<long>(arg_double("pullin", 4000) * stimulus.half_length());
+  long limit = static_cast<long>(arg_double("pullin", 8000) * stimulus.half_length());
+  // With +hold the pull-in phase ends that many half-symbols after settling
+  long hold = static_cast<long>(arg_double("hold", 0) * stimulus.half_length());
   bool no_transition_seen = false;
-  while (bench.sample() < limit) {
+  while (bench.sample() < limit && !(hold > 0 && settle_sample >= 0 && bench.sample() >= settle_sample + hold)) {
     bench.slot();
     no_transition_seen |= bench.no_transition();
     if (bench.settled() && settle_sample < 0) {
@@ -624,6 +654,46 @@ void test_reset(const Config& config, double cn0, uint32_t seed) {
         "one soft symbol per symbol after reset", bench.symbol_gaps_ + bench.symbol_unexpected_);
 }
 
+// Lock must keep following the lock metric after it is first reached. The
+// signal is removed in DATA_VALID, so the metric decays towards zero with a
+// time constant of 2^lock_shift boundaries, and lock must drop. It must return
+// when the signal does.
+void test_loss(const Config& config, double cn0, uint32_t seed) {
+  Stimulus stimulus(216e3, 0.2, cn0, seed);
+  Bench bench(&stimulus, config, 400000000ull);
+  check(acquire(bench, stimulus), "acquired before the loss", 1);
+  bench.enter(kDataValid);
+  bench.run_halves(400);
+  check(bench.lock(), "lock held before the loss", bench.lock());
+
+  // SIGNAL OFF
+  stimulus.set_amplitude(0.0);
+  long start = bench.sample();
+  double bound = 4.0 * (1 << config.lock_shift);
+  long limit = start + static_cast<long>(2.0 * bound * stimulus.half_length());
+  while (bench.lock() && bench.sample() < limit) bench.slot();
+  double drop_halves = (bench.sample() - start) / stimulus.half_length();
+  check(!bench.lock() && drop_halves <= bound, "lock dropped after the signal loss (half-symbols)",
+        drop_halves);
+  long quiet_samples = static_cast<long>(bound * stimulus.half_length());
+  long low_count = 0;
+  for (long i = 0; i < quiet_samples; ++i) {
+    bench.slot();
+    if (!bench.lock()) ++low_count;
+    if (bench.sample() % 2400 == 0) bench.trace("quiet");
+  }
+  check(low_count >= 0.95 * quiet_samples, "lock stays low without signal (fraction of samples)",
+        static_cast<double>(low_count) / quiet_samples);
+
+  // SIGNAL BACK
+  stimulus.set_amplitude(2048.0);
+  start = bench.sample();
+  limit = start + static_cast<long>(3000 * stimulus.half_length());
+  while (!bench.lock() && bench.sample() < limit) bench.slot();
+  check(bench.lock(), "lock returns with the signal (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+}
+
 // A carrier without data must raise no_transition in CODE_PULLIN.
 void test_no_transition(const Config& config, double cn0, uint32_t seed) {
   Stimulus stimulus(216e3, 0.4, cn0, seed);
@@ -663,7 +733,12 @@ int main(int argc, char** argv) {
   double symbol_rate = arg_double("rate", 216e3);
   double cn0 = arg_double("cn0", 60.0);
   uint32_t seed = static_cast<uint32_t>(arg_double("seed", 1));
-  Config config;
+  std::string preset = arg_string("preset", "design_point");
+  if (preset != "design_point" && preset != "strong") {
+    std::printf("FAIL: unknown preset %s\n", preset.c_str());
+    return 1;
+  }
+  Config config = preset == "strong" ? strong_signal() : Config{};
   config.hsym_rate = rate_word(symbol_rate);
   config.timing_kp_shift = static_cast<int>(arg_double("timing_kp", config.timing_kp_shift));
   config.timing_ki_shift = static_cast<int>(arg_double("timing_ki", config.timing_ki_shift));
@@ -680,7 +755,8 @@ int main(int argc, char** argv) {
   config.ambig_margin = static_cast<int>(arg_double("ambig_margin", config.ambig_margin));
   config.amp_shift = static_cast<int>(arg_double("amp_shift", config.amp_shift));
   config.notrans_len = static_cast<int>(arg_double("notrans_len", config.notrans_len));
-  std::printf("test %s rate %.0f cn0 %.1f seed %u\n", test.c_str(), symbol_rate, cn0, seed);
+  std::printf("test %s rate %.0f cn0 %.1f seed %u settings %s\n", test.c_str(), symbol_rate, cn0,
+              seed, preset.c_str());
 
   if (test == "chain") {
     test_chain(symbol_rate, arg_double("offset", 0.0), cn0, arg_double("doppler", 0.0), seed,
@@ -691,6 +767,8 @@ int main(int argc, char** argv) {
     test_slip(config, cn0, seed);
   } else if (test == "reset") {
     test_reset(config, cn0, seed);
+  } else if (test == "loss") {
+    test_loss(config, cn0, seed);
   } else if (test == "notrans") {
     test_no_transition(config, cn0, seed);
   } else {
