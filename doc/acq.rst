@@ -874,19 +874,19 @@ column counts the dwells in which the engine and the model on the same
 samples made the same decision.
 
 A false-alarm test passes when its interval lies within ±20 % of the
-programmed rate. A detection share of ``make test`` holds a training dwell
-and six decision dwells (45 million cycles, about 5.5 minutes at the 138,000
-cycles/s that the engine alone simulates on one core), which cannot resolve
-±5 points, so it passes when its interval reaches the model ±5
-points. It also requires the engine and the model to find the same peak,
-within two half-chips, in every dwell where both detect. ``detect_pooled``
-pools the shares of the same run and fails if any share failed. The release
-list pools eight runs of 150 dwells (about two hours each on one core), and
-there the pooled interval must lie within the model ±5 points. With 1200
-dwells the interval is ±2.8 points wide, so the release check holds only if
-the engine is within about 2 points of the model. The model figure itself
-carries ±3 points from its 1000 dwells and needs a longer model run before
-the release comparison is meaningful.
+programmed rate.
+
+Detection is checked on the difference between the engine and the model
+rather than on the engine's rate alone. Both decide on the same samples in
+every dwell, so their detection probabilities differ by at most the rate at
+which their decisions differ, and a one-sided 95 % Clopper-Pearson bound on
+that rate bounds the difference. With no differing decision, 59 dwells are
+enough for a bound under 5 points, while the engine's rate alone would need
+about 1200 dwells for the same tolerance. ``make test`` runs eight shares of
+one training dwell and eight decision dwells each (58 million cycles, about
+seven minutes on one core), and ``detect_paired`` pools them. A share
+requires a model decision for every dwell and the same peak, within two
+half-chips, in every dwell where both detect.
 
 .. list-table::
    :header-rows: 1
@@ -909,25 +909,23 @@ the release comparison is meaningful.
      - 0.101 (0.094 to 0.109)
      - 0.08 to 0.12
      - 5817 of 6000
-   * - ``acq_stats.detect_share_1`` to ``_4``
+   * - ``acq_stats.detect_share_1`` to ``_8``
      - 48.3 dB-Hz, M 50, N 8000, 68826
-     - 6 each
-     - 4, 5, 1 and 0 detections
-     - interval reaches 0.396 to 0.496
-     - 24 of 24
-   * - ``acq_stats.detect_pooled``
+     - 8 each
+     - 5, 7, 1, 1, 4, 4, 4 and 4 detections
+     - a model decision in every dwell
+     - 62 of 64
+   * - ``acq_stats.detect_paired``
      - as above
-     - 24
-     - 0.417 (0.245 to 0.612)
-     - 0.396 to 0.496
-     - 24 of 24
+     - 64
+     - 0.469 (0.352 to 0.589), model 0.446
+     - difference bound under 0.05
+     - bound 0.095
 
-Share 4 detected in none of its six dwells, and the model on the same samples
-did not detect either. Such a share fails about 4 % of the time when the
-rate is 0.446, and more often in practice, since neighbouring dwells share
-nearly the same straddle and transition offset. Both it and
-``detect_pooled`` are kept as known failures. The pooled 24 dwells cannot
-hold the ±5 point tolerance. The release runs are needed for that.
+In two of the 64 dwells the engine detected and the model did not, so the
+estimated difference is +3.1 points but the bound is 9.5 points, and
+``detect_paired`` is a known failure. With differing decisions at that rate,
+about 300 paired dwells would be needed to show the 5-point target.
 
 The release list (``make release``) has not been run as a whole. Its
 ``false_alarm_3`` case was run once on its own (M 32, N 4, ``thresh_mult``
@@ -1100,13 +1098,16 @@ Both long-code cases were also run on the design before the recentre, with
 the bench and model of that design. Verify failed in both, as the window lost
 the peak at the block edge.
 
-The top-level test ``top_chain_60dbhz`` with the register reset values (N =
-128, ``thresh_mult`` = 87585) reached DATA_VALID after 17.6 ms and passed.
+The top-level tests program the strong-signal column (N = 256,
+``thresh_mult`` = 87585), and ``top_chain_60dbhz`` reaches DATA_VALID with it.
+The false-alarm and detection statistics are in the section on false alarms
+and detection above.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
-elaborates it with no latch, loop or undriven net. Not yet run: detection and
-false-alarm statistics at the design-point dwell length, and a fast
-reacquisition at the top level.
+elaborates it with no latch, loop or undriven net. Not yet run: false-alarm
+statistics at the design-point dwell length (the table uses the formula
+there), and a fast reacquisition at the top level that passes with the
+carrier and code loop sides built.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

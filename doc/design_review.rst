@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
-reading of the plan against the requirements raised five more cases (R13 to R17). Each row below
+reading of the plan against the requirements raised five more cases (R13 to R17), and
+verification of the first landing raised three more (R18 to R20). Each row below
 gives the failing case, its severity, the fix, and the test or run that covers it. Test names
 are ``<testbench>.<test>`` from ``dv/tb/<testbench>/tests.txt`` and run under ``make test``
 unless the row says otherwise. A row marked open has no covering test yet, and the README lists
@@ -26,15 +27,20 @@ it as a known issue.
        those units.
      - ``codegen.rate_0p5`` and ``codegen.rate_5`` count half-chip steps against the programmed
        rate. The chip-accounting assertions of ``apd_codegen_checker`` run in every build that
-       contains the code generator.
+       contains the code generator, and ``make formal`` proves chip accounting of the chip
+       register at a 4-stage and a 3-stage LFSR (abc pdr, unbounded).
    * - R2
      - Aiding added on top of a loop that already carried the code Doppler doubled the code rate
        at carrier lock.
      - serious
      - The loop integrator is in rate units. Aiding is the ratio times the Doppler change since
        engagement and is folded into the integrator when carrier lock is lost.
-     - ``dll_smoke.aided_ramp`` (engagement and loss under a 500 Hz/s ramp) and the no-step
-       assertions of ``apd_dll_checker``. Open: the top-level case at full Doppler and 5 Mchip/s.
+     - ``dll.track_aid``, ``dll_smoke.aided_ramp`` (engagement and loss under a 500 Hz/s ramp)
+       and the no-step assertions of ``apd_dll_checker`` on every update.
+       ``top.top_code_dropout_5m_2k5`` takes 5 Mchip/s through carrier lock and a 10 ms fade at
+       the top level, and ``top.top_code_dropout_5m_20k`` the same at 20 kHz. Open: the case at
+       60 kHz (``top.top_code_dropout_5m``, known issue), where the pull-in loop has not moved
+       the code Doppler into its integrator when the loop narrows.
    * - R3
      - Free-running half-symbol windows sat at a random static offset, and at half a window the
        arm power dropped to a quarter, so the sweep passed the signal.
@@ -42,13 +48,16 @@ it as a known issue.
      - A noncoherent half-symbol timing loop steers the symbol NCO from CODE_PULLIN, and the
        sweep waits for it.
      - ``symsync_smoke.chain_offset_000`` to ``chain_offset_875`` (eight offsets across a
-       half-symbol). Open: the same sweep at 48.7 dB-Hz.
+       half-symbol at 60 dB-Hz), and ``chain_48dbhz_offset_000`` to ``_875`` with
+       ``chain_48dbhz_offset_400`` at 48.7 dB-Hz. Open: some of the 48.7 dB-Hz offsets are known
+       issues (README).
    * - R4
      - A noncoherent arm AGC let the Costas slope vary by 2.8 between 48.7 and 54.7 dB-Hz.
      - serious
      - After preliminary lock the loop gain is normalized by the coherent power.
-     - ``carrier_smoke.pullin_48`` and ``carrier_smoke.sweep_51`` bound the jitter. Open: the
-       jitter targets against the double-precision model and the measured closed-loop BL.
+     - ``track.track_jitter_54`` and ``track.track_jitter_48`` measure the 2φ jitter against the
+       double-precision model on the same noise, and ``track.track_bl_54`` and
+       ``track.track_bl_48`` measure the closed-loop BL from a phase-step response.
    * - R5
      - Timeouts in every state dropped healthy links and looped an unmodulated carrier through
        reacquisition.
@@ -57,53 +66,64 @@ it as a known issue.
        only on enable, DATA_VALID only on dropout or disable.
      - ``make formal`` proves the supervisor ordering and dropout properties (abc pdr, unbounded)
        and covers a SYMBOL_SYNC timeout and a sweep opened without transitions. The same
-       properties run as SVA in ``apd_supervisor_checker``. Open: a long DATA_VALID run and
-       the unmodulated-carrier case at the top level.
+       properties run as SVA in ``apd_supervisor_checker``. ``supervisor.timeout_reentry`` and
+       ``supervisor.random_*`` compare the state machine with a cycle model, and
+       ``top_link.link_unmodulated`` holds PN and carrier lock through repeated SYMBOL_SYNC
+       timeouts without reaching DATA_VALID. ``top_link.link_dropout`` holds DATA_VALID through a
+       2 ms fade.
    * - R6
      - An apply of a structural field in mid-dwell cut a segment short or moved the replica.
      - serious
      - Structural fields are refused whole outside IDLE with an error flag. Run-time fields are
        taken at each unit's next boundary.
      - ``hostif_smoke.apply`` applies a change of every structural register in every non-IDLE
-       state, and ``top.top_apb_basic`` refuses each structural register outside IDLE at the
-       top. Open: a run-time field applied in mid-dwell at the top level.
+       state, ``hostif_smoke.apply_runtime`` every run-time field in every state, and
+       ``hostif_smoke.apply_limits`` the value limits. ``top.top_apb_basic`` and
+       ``top_link.link_apply_states`` refuse structural applies at the top, and the latter
+       applies ``thresh_mult`` in mid-dwell and checks that the next dwell takes it.
    * - R7
      - Long coherent sums before carrier lock lost up to 10 dB at 60 kHz, and the swept residual
        could null the early and late arms.
      - serious
      - M is 32 to 64. Before carrier lock the early and late sums are cut at 48 samples and
        combined noncoherently.
-     - ``dll_smoke.cut_10k`` (10 ksym/s with 30 kHz of residual carrier) and ``dll.low_rate``.
-       Open: acquisition at ±60 kHz and the lowest symbol rate.
+     - ``dll_smoke.cut_10k`` (10 ksym/s with 30 kHz of residual carrier), ``dll.low_rate``,
+       ``acq.doppler_60khz_m64``, ``acq.m32`` and ``acq.m64_clamped``, and
+       ``symsync_smoke.chain_30ksym_doppler`` (+60 kHz).
    * - R8
      - After a reset or enable the first dwells compared against a stale noise floor.
      - serious
      - A training dwell with detection suppressed loads the floor after a reset, an enable, or a
        change of M, dwell length or energy shift.
-     - ``acq_smoke.training_on_dwell_change`` and ``acq.restart``. Open: the false-alarm
-       measurement from the first dwell after enable.
+     - ``acq.training_triggers`` (each trigger), ``acq_smoke.training_on_dwell_change``,
+       ``acq.restart``, and ``acq_stats.false_alarm_30`` and ``false_alarm_10``, which count
+       from the first dwell after each enable across a 3 dB noise step.
    * - R9
      - A ±1 replica on the band-limited signal lost 0.44 dB at 5 Mchip/s.
      - serious
      - The data path uses a prompt replica shaped to the front-end passband.
-     - The loss table in doc/codegen.rst from ``rtl/codegen/gen_shaped.py --loss``. Open: the
-       symbol-error runs at 3.08 and 5 Mchip/s.
+     - The loss table in doc/codegen.rst from ``rtl/codegen/gen_shaped.py --loss``, and
+       ``top.top_symbol_errors_3m08_no_doppler`` and ``_5m_no_doppler`` (20,000 symbols at
+       51.3 dB-Hz). Open: both runs miss the 0.3 dB limit (known issue).
    * - R10
      - The acquisition budget left out data-transition loss, and verify re-dwelt on a drifted
        peak.
      - serious
      - M differs from the half-symbol length by at least 0.05 sample, and each verify dwell is
        centred on the previous peak.
-     - ``acq.code_doppler`` and ``acq_smoke.search_verify_m48``. Open: the detection
-       measurement at 48.3 dB-Hz.
+     - ``acq.verify_max_drift``, ``acq.code_doppler``, ``acq_smoke.search_verify_m48``, and
+       ``apd_acq_rule_checker`` (the M rule) in every top-level test. ``acq_stats.detect_share_*``
+       run the detection case near the frozen offset. Open: ``acq_stats.detect_paired`` does
+       not yet bound the detection difference to 5 points (known issue).
    * - R11
      - A sweep pass at BL = 500 Hz took 4 to 8 s, and the sweep timeout could expire
        mid-triangle.
      - serious
      - A wider pull-in bandwidth, a sweep timeout longer than a full triangle, and full-range
        sweeps on the tracking subsystem.
-     - ``carrier_smoke.sweep_51`` and ``carrier_smoke.reentry_60``. Open: the full-range sweep
-       and the release run across ±60 kHz.
+     - ``carrier_smoke.sweep_51``, ``carrier_smoke.reentry_60``, ``track.track_pullin_60k``,
+       ``track.track_sweep_reversal_48`` and ``track.track_beatnote``. Open: the release runs
+       ``track.track_sweep_full_48`` and ``top.top_design_point_48dbhz`` have not passed.
    * - R12
      - The cell estimate left out part of the acquisition engine.
      - minor
@@ -136,7 +156,7 @@ it as a known issue.
      - serious
      - With no transitions in a programmed time the supervisor enters CARRIER_SWEEP with
        free-running windows.
-     - ``symsync_smoke.no_transition``. Open: the top-level unmodulated-carrier case.
+     - ``symsync_smoke.no_transition`` and ``top_link.link_unmodulated``.
    * - R17
      - Filtering sampled ±1 chips folds out-of-band chip power back in, so a FIR replica loses
        0.37 dB at 5 Mchip/s.
@@ -144,4 +164,25 @@ it as a known issue.
      - The shaped replica is built from the code NCO fraction with a table of filtered chip
        edges.
      - The loss table in doc/codegen.rst and ``codegen.design_point`` (shaped values
-       sample for sample). Open: the symbol-error run at 5 Mchip/s.
+       sample for sample), and ``top.top_symbol_errors_5m_no_doppler``. Open: that run misses
+       the 0.3 dB limit (known issue).
+   * - R18
+     - Aiding engaged on the Doppler word of one update, which at 48.7 dB-Hz carries about 2 kHz
+       rms of the pull-in proportional term, so the aiding term kept a 2 to 4 chip/s bias and
+       the code slipped off in track.
+     - serious
+     - The aiding reference and term come from a 256-update average of the Doppler word.
+     - ``dll_smoke.aid_noisy_word`` and ``track.track_jitter_48``.
+   * - R19
+     - For a code longer than 2048 chips the verify window was cut at the edge of the
+       4096-hypothesis block, so a peak that drifted across the edge failed verify.
+     - serious
+     - A verify centre near a line edge is moved inside the line by a slew before the dwell, and
+       a resumed search takes the net delay back.
+     - ``acq.long_code_high_edge``, ``acq.long_code_low_edge`` and ``acq.window_wrap_2047``.
+   * - R20
+     - The threshold formula for independent cells overstates the multiple for short dwells,
+       because a cell of a short segment holds few independent chip sums.
+     - minor
+     - Short-dwell multiples come from the double-precision model by Monte Carlo.
+     - ``acq_stats.false_alarm_30`` and ``acq_stats.false_alarm_10``.
