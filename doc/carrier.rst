@@ -41,7 +41,8 @@ Port                            Dir  Type                  Meaning
 ``codegen_carrier_replica``     in   ``replica_t``         baseband sample and shaped prompt
 ``symsync_carrier_hsym``        in   ``hsym_t``            half-symbol strobe
 ``hostif_carrier_cfg``          in   ``carrier_cfg_t``     run-time configuration
-``supervisor_carrier_ctrl``     in   ``sup_ctrl_t``        receive state and entry strobe
+``supervisor_carrier_ctrl``     in   ``sup_ctrl_t``        receive state, entry, ``fast_reacq``
+``supervisor_carrier_reacq``    in   ``reacq_t``           stored Doppler word of a fast pass
 ``carrier_chain_doppler``       out  signed [31:0]         Doppler word, NCO units
 ``carrier_chain_prompt``        out  ``prompt_t``          despread prompt, one per sample
 ``carrier_supervisor_prelock``  out  logic                 preliminary lock
@@ -66,17 +67,17 @@ them in the cycle after it changes state.
 ==================  =========  =========  ==============  ========  ===============  ======================
 State               Prompt     Arms, AGC  Loop filter     Sweep     Lock detector    Doppler word
 ==================  =========  =========  ==============  ========  ===============  ======================
-IDLE to PN_VERIFY   off        off        cleared         cleared   cleared          held at zero
-CODE_PULLIN         on         on         cleared         cleared   cleared          held at zero
+IDLE to PN_VERIFY   off        off        cleared         cleared   cleared          zero or stored word
+CODE_PULLIN         on         on         cleared         cleared   cleared          zero or stored word
 CARRIER_SWEEP       on         on         second order    runs      short dumps      sweep plus loop
 CARRIER_VERIFY      on         on         second order    stopped   long dump        sweep plus loop
 CARRIER_TRACK on    on         on         third order     stopped   long dumps       sweep plus loop
 ==================  =========  =========  ==============  ========  ===============  ======================
 
-Note that the loop is open below CARRIER_SWEEP and the Doppler word is then
-held at zero. Fast reacquisition from a stored Doppler word is not supported
-yet. The loop is also open while a false-lock skip runs (see below), and the
-Doppler word then moves with the sweep alone.
+Note that the loop is open below CARRIER_SWEEP. The Doppler word is then held
+at zero, or at the stored word in a fast pass (see Fast reacquisition). The
+loop is also open while a false-lock skip runs (see below), and the Doppler
+word then moves with the sweep alone.
 
 The AGC gain is held, not cleared, below CODE_PULLIN, so a reacquisition starts
 from the last arm level.
@@ -199,7 +200,7 @@ At every loop update, with T1, T2, T3 from the active gain set:
 .. code-block:: text
 
    second order (CARRIER_SWEEP, CARRIER_VERIFY)
-     V1 = sat64(V1 + T2)
+     V1 = bound(sat64(V1 + T2))
      V2 = 0
 
    third order (CARRIER_TRACK on)
@@ -211,8 +212,40 @@ At every loop update, with T1, T2, T3 from the active gain set:
 
 S is the sweep register (below). V1 holds the loop frequency in Doppler LSB,
 V2 the frequency change per update. Both saturate. V2 starts at zero on entry
-to CARRIER_TRACK, and V1 carries on, so the Doppler word has no step at the
-change of order.
+to CARRIER_TRACK.
+
+In the second-order states V1 is also held to ±2^17 Doppler LSB (±10.17 kHz),
+so ``bound`` saturates it to the range -2^49 to 2^49 - 1 of Q32.32. On noise,
+after a false preliminary lock, the coherent AGC raises the gain towards its
+limit and the pull-in loop would otherwise wander tens of kHz in one verify
+dump. The bound is relative to the sweep register, which stays inside the sweep
+limits, so the Doppler word stays within the sweep range plus 10.17 kHz and the
+proportional term. A true pull-in needs far less. The loop follows the sweep
+with a lag of a few hundred Hz before the short dump stops it, and a fast pass
+starts within the frequency change of a short dropout. CARRIER_TRACK has no
+bound, because the Doppler of a pass can drift across the whole range while it
+is tracked.
+
+Note that the bound holds V1 only. On noise the coherent AGC can reach its gain
+limit, the Costas error then saturates, and the proportional term moves the
+Doppler word by up to about 300 kHz for single updates. The mean frequency
+stays inside the bound.
+
+V1 enters CARRIER_TRACK as its average over CARRIER_VERIFY instead of its last
+value. The wide pull-in loop leaves about 100 Hz rms of noise on V1 at
+48.3 dB-Hz, and a frequency error above about 250 Hz at the change of order
+makes the narrow loop slip. A simulation of the loop equations alone (double
+precision, no AGC, 1,000 entries at 48.3 dB-Hz, not part of the testbench)
+gave a slip after 11 % of the entries with the last value and after 3 % with
+the average. The average is a running mean in Q18.16 whose weight is
+2^-k after 2^k updates, held at 2^-10 from 1024 updates on. It then behaves as
+an exponential average of 2.4 ms, which lags a 500 Hz/s ramp by 1.2 Hz. The
+time constant is kept short on purpose. A verify dump that starts while the
+loop still pulls in from a few kHz away must not carry that transient into
+CARRIER_TRACK. With a time constant of 9.5 ms ``track.track_sweep_reversal_48``
+entered track from such a dump and lost the signal (2φ 79° rms), and with
+2.4 ms it holds (23.6° rms). The count restarts at every update
+outside CARRIER_VERIFY.
 
 Define the loop constant
 
@@ -263,8 +296,9 @@ CARRIER_SWEEP, S is zero and the direction is up.
 
 On every entry into CARRIER_SWEEP the next update folds the loop into the
 sweep (S becomes S + (V1 >>> 24)) and clears V1 and V2. After a carrier loss
-the sweep therefore restarts from the last tracked frequency. After a failed
-verification V1 is already zero and the sweep resumes where it stopped.
+the sweep therefore restarts from the last tracked frequency. A failed
+verification clears V1 and V2 without the fold, so the sweep resumes where it
+stopped and not where the pull-in loop wandered during the verify dump.
 
 The Doppler word changes only at a loop update, and is cleared on the second
 clock edge in any state below CARRIER_SWEEP. The front end changes only its
@@ -285,6 +319,32 @@ whether they are read at the detector or at the NCO, and we keep k at 0.19 at
 48.3 dB-Hz. At BL = 500 Hz a pass would take 4 to 8 s. A pull-in BL of
 1500 Hz allows 120 kHz/s and a pass of 1.0 s, at a 2φ jitter of about 35° rms
 at 48.3 dB-Hz in the pull-in loop.
+
+Fast reacquisition
+------------------
+
+A fast pass follows a dropout out of tracking, when the supervisor holds a
+stored Doppler word and sets ``fast_reacq`` (doc/supervisor.rst). The unit
+reads the word from ``supervisor_carrier_reacq.doppler`` and ignores the other
+fields.
+
+- In PN_VERIFY and CODE_PULLIN of a fast pass the Doppler word is held at the
+  stored word instead of zero, from the second clock edge in the state, so the
+  front-end NCO stays on the carrier while the code is verified and pulled in.
+- On entry into CARRIER_SWEEP of a fast pass the next update loads S with the
+  stored word (S = word x 2^8), clears V1 and V2, and skips the fold. The
+  sweep does not step while ``fast_reacq`` is set. The pull-in loop, the V1
+  bound and the short dumps run as usual, so the loop pulls in from the stored
+  word.
+- CARRIER_VERIFY and CARRIER_TRACK of a fast pass behave as in a full pass.
+- An entry into CARRIER_SWEEP with ``fast_reacq`` clear (a fast timeout, a
+  failed verification or a carrier loss) starts the normal sweep. After a fast
+  timeout the fold starts it from S + V1, which is the stored word plus what the
+  pull-in loop found.
+
+The stored word sits in S rather than in V1 so that the V1 bound keeps its
+meaning, and so that a sweep after a failed fast verification starts from the
+stored word. The Doppler word is the same either way.
 
 Lock detector
 -------------
@@ -423,6 +483,7 @@ normalized n, I, Q  signed 16                   saturates    rounding, below -70
 error e             signed 16                   saturates    rounding, 1 LSB against a noise rms
                                                              of 35 (60 dB-Hz) to 250 (48.3 dB-Hz)
 V1, V2, Y           signed Q32.32               saturates    2^-32 LSB, none in practice
+V1 average          signed Q18.16               within V1    floor of each step, bias below 2^-4 LSB
 sweep S             signed Q32.8                saturates    2^-8 LSB per update
 Doppler D           signed 32, NCO units        saturates    floor, 0.0776 Hz, absorbed by V1
 C, P                signed/unsigned 48          saturates    exact
@@ -549,10 +610,10 @@ The checker ``apd_carrier_checker`` is bound into every instance of
 ``apd_carrier``. It judges the mode by the receive state of the previous
 cycle, which is the state the unit acts on, and asserts that:
 
-- the sweep steps only in CARRIER_SWEEP, and never while preliminary lock or
-  lock is asserted,
+- the sweep steps only in CARRIER_SWEEP, never while preliminary lock or lock
+  is asserted, and never in a fast pass,
 - the Doppler word changes only after a loop update or in a state below
-  CARRIER_SWEEP, and is zero there,
+  CARRIER_SWEEP, and there it is zero, or the stored word in a fast pass,
 - every sweep step is followed by a Doppler load,
 - a prompt strobe follows every accepted replica sample by exactly 2 cycles,
   never comes without one, and lasts one cycle,
@@ -578,30 +639,71 @@ false point, the sweep rate) or from this document (the despreader arithmetic
 and the latencies).
 
 Every test checks the prompt value and timing of every sample, a zero Doppler
-word in CODE_PULLIN, and the latencies of the Doppler word and the lock flags.
+word in CODE_PULLIN outside a fast pass, and the latencies of the Doppler word
+and the lock flags. The fast-pass tests also check the stored word on the
+Doppler output in every cycle of PN_VERIFY and CODE_PULLIN after the first.
+The wander tests set the proportional gain to zero, so that the Doppler word is
+S + V1 and the bound can be judged exactly.
 
-=============  ===================================================================  ===========================================
-Test           Case                                                                 Result
-=============  ===================================================================  ===========================================
-pullin_60      60 dB-Hz, 3 kHz, 500 Hz/s, strong-signal settings                    locked, 2φ 3.4° rms, mean -0.1°, 0.3 Hz
-sweep_51       51.3 dB-Hz, 12 kHz, 500 Hz/s, design-point registers                  locked at 0.083 s, 2φ 12.0° rms, 0.6 Hz
-pullin_48      48.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                 locked, 2φ 21.1° rms over 0.1 s, 0.2 Hz
-falselock_50k  50 ksym/s, 54.7 dB-Hz, offset 51 kHz (false point at 1 kHz)          7 false locks rejected at 996 to 1004 Hz,
-                                                                                    sweep resumed, never verified
-truelock_50k   50 ksym/s, 54.7 dB-Hz, 1 kHz                                         locked, no rejection, 2φ 5.5° rms
-reset_60       reset in track with a sample in the first cycle after it             outputs zero in reset, locked again
-reentry_60     return to CARRIER_SWEEP from track at 12 kHz                         Doppler continuous, prelock after 0.6 ms
-beatnote_54    open loop, 54.7 dB-Hz, the sweep passes 2.5 kHz twice                prelock at 2275 and 2597 Hz, both
-                                                                                    verifications failed, sweep resumed
-saturate_60    open loop, no noise, Q = 0, then a 90° phase step in track           lock_metric +32767, then -32767, and
-                                                                                    lock cleared by the dump after the step
-=============  ===================================================================  ===========================================
+=====================  =====================================================================  ===========================================
+Test                   Case                                                                   Result
+=====================  =====================================================================  ===========================================
+pullin_60              60 dB-Hz, 3 kHz, 500 Hz/s, strong-signal settings                      locked, 2φ 3.8° rms, mean -0.8°, 0.3 Hz
+sweep_51               51.3 dB-Hz, 12 kHz, 500 Hz/s, design-point registers                   locked at 0.083 s, 2φ 11.5° rms, 0.6 Hz
+pullin_48              48.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  locked, 2φ 20.2° rms over 0.1 s, 0.1 Hz
+falselock_50k          50 ksym/s, 54.7 dB-Hz, offset 51 kHz (false point at 1 kHz)            8 false locks rejected at 996 to 1005 Hz,
+                                                                                              sweep resumed, never verified
+truelock_50k           50 ksym/s, 54.7 dB-Hz, 1 kHz                                           locked, no rejection, 2φ 4.4° rms
+reset_60               reset in track with a sample in the first cycle after it               outputs zero in reset, locked again
+reentry_60             return to CARRIER_SWEEP from track at 12 kHz                           Doppler continuous, prelock after 0.6 ms
+beatnote_54            open loop, 54.7 dB-Hz, the sweep passes 2.5 kHz twice                  prelock at 2275 and 2313 Hz, both
+                                                                                              verifications failed, sweep resumed
+saturate_60            open loop, no noise, Q = 0, then a 90° phase step in track             lock_metric +32767, then -32767, and
+                                                                                              lock cleared by the dump after the step
+fast_reacq_hold        open loop, stored word 2.5 kHz, PN dropout out of a running sweep      Doppler word equal to the stored word in
+                                                                                              every cycle and update of the fast pass
+fast_reacq_timeout     open loop, stored word 2.5 kHz, fast timeout in CARRIER_SWEEP          200 updates of the full sweep step exactly
+                                                                                              from the stored word
+fast_reacq_60          60 dB-Hz, 3 kHz, 500 Hz/s, PN dropout in track, 1 ms of PN_VERIFY      prelock 0.6 ms into CARRIER_SWEEP,
+                       and 2 ms of CODE_PULLIN in the fast pass                               locked, 2φ 2.8° rms, no full sweep
+fast_reacq_carrier_60  as fast_reacq_60, carrier dropout straight into CARRIER_SWEEP          prelock after 0.6 ms, locked, 2φ 2.2° rms
+wander_bound           noise only, short threshold 0.02, sweep held at zero                   4 failed verifications, V1 stopped at
+                                                                                              -131072 and +131071
+wander_sweep           noise only, short threshold 0.02, sweep across ±4 kHz                  4 failed verifications, Doppler word
+                                                                                              within the range and the bound
+phase_51               51.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  no slip, φ 5.70° rms, cos loss 0.043 dB
+=====================  =====================================================================  ===========================================
 
 Whether a beat note crosses the short threshold depends on the carrier phase
 as the sweep passes, so ``beatnote_54`` relies on its seed. The 2φ figures are
 measured against the stimulus phase after settling. They
-are not the jitter target of the specification, which is judged against the
-double-precision model on the same noise and has not been run.
+are not the jitter target of the specification, which the tracking-subsystem
+bench judges against the double-precision model on the same noise
+(``track.track_jitter_54`` and ``track_jitter_48``).
+
+Phase error at 51.3 dB-Hz
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbol-error target at the system design point depends on the carrier only
+through the phase φ of the prompt. We measured it in track with the register
+reset values, 500 Hz/s of Doppler rate and no phase steps.
+
+==========================================  =================  =================  ==========================
+Run                                         φ rms              Worst 1 ms block   Slips, cos loss
+==========================================  =================  =================  ==========================
+``carrier_smoke.phase_51``, 0.2 s           5.70°              13.2°              none, 0.043 dB
+``track`` bench, jitter case at 51.3 dB-Hz  6.20° (model       not measured       not measured, 0.051 dB
+with the 48.3 dB-Hz columns, 0.1 s          6.06°)                                from the rms
+==========================================  =================  =================  ==========================
+
+The loss of a symbol decision with a phase error φ is close to
+-20 log10(E[cos φ]), so carrier recovery takes about 0.05 dB of the 0.3 dB
+budget. The lock detector does not change the loop in track when a monitor dump
+fails, and the coherent AGC moves the loop gain by a few percent, so neither
+adds bursts. The worst 1 ms block is what a 500 Hz loop gives over 200 blocks.
+The track-bench run is not in a test list. It used
+``+case=jitter +cn0=51.3 +measure=0.1 +duration=0.25 +seed=3`` with the
+settings files of ``track.track_jitter_48``.
 
 Timing estimate
 ~~~~~~~~~~~~~~~
@@ -609,14 +711,19 @@ Timing estimate
 The unit alone was synthesized with Yosys onto the ASAP7 RVT cells at the slow
 corner, and OpenROAD then repaired the fanout without placement. This gives
 about 22,000 cells (2,500 flops, 2,470 µm²) and a worst path of 2.38 ns
-against the 3.0 ns clock. Wire delay is not included.
+against the 3.0 ns clock. Wire delay is not included. That estimate predates
+the V1 bound, the V1 average and the fast pass, which add a 34-bit average
+with a 13-bit count and a 64-bit mux ahead of the V1 adder. They have not been
+synthesized on their own.
 
 Not yet run
 ~~~~~~~~~~~
 
-- jitter at 48.7 and 54.7 dB-Hz against the double-precision model, and a
-  closed-loop BL measurement,
 - a full pass across ±60 kHz at 48.3 dB-Hz (``sweep_full_48`` in
   ``dv/tb/carrier_smoke/release.txt``, run by ``make release``),
-- synthesis and layout in the project flow,
-- the unit inside the top level.
+- ``track.track_sweep_full_48`` with the V1 bound, the fold rule and the V1
+  average (it lost lock after verification near -49.2 kHz before them),
+- a measured slip rate at the entry into CARRIER_TRACK. The RTL slipped in
+  none of 9 pull-ins at 48.3 dB-Hz without the average and none of 7 with it,
+  too few to confirm the estimate of the loop-equation simulation,
+- layout in the project flow.

@@ -6,6 +6,7 @@ module apd_carrier_checker
     input logic                           rst_n,
     input replica_t                       codegen_carrier_replica,
     input sup_ctrl_t                      supervisor_carrier_ctrl,
+    input reacq_t                         supervisor_carrier_reacq,
     input logic signed [DopplerWidth-1:0] carrier_chain_doppler,
     input prompt_t                        carrier_chain_prompt,
     input logic                           carrier_supervisor_prelock,
@@ -21,14 +22,17 @@ module apd_carrier_checker
 
   // The unit acts on the receive state of the previous cycle
   rx_state_e state;
+  logic      fast;
   logic      below_sweep;
   logic      sample_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= RxIdle;
+      fast  <= 1'b0;
     end else begin
       state <= supervisor_carrier_ctrl.state;
+      fast  <= supervisor_carrier_ctrl.fast_reacq;
     end
   end
 
@@ -40,6 +44,9 @@ module apd_carrier_checker
   sweep_after_pn_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
     loop_carrier_sweep_step |-> state == RxCarrierSweep);
+
+  sweep_held_in_fast_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_carrier_sweep_step |-> !fast);
 
   sweep_stopped_by_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,8 +64,15 @@ module apd_carrier_checker
 
   doppler_zero_below_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      below_sweep
+      below_sweep && !fast
   ) |-> carrier_chain_doppler == '0);
+
+  doppler_stored_in_fast_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      below_sweep && fast
+  ) |-> carrier_chain_doppler == $past(
+      supervisor_carrier_reacq.doppler
+  ));
 
   sweep_step_with_update :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,6 +118,30 @@ module apd_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n) carrier_supervisor_settled |-> $past(
       state >= RxCarrierTrack
   ));
+
+  // COVER
+  c_prelock :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(carrier_supervisor_prelock));
+
+  c_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(carrier_supervisor_lock));
+
+  c_prelock_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      carrier_supervisor_prelock
+  ) && !carrier_supervisor_lock);
+
+  c_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(carrier_supervisor_lock));
+
+  c_settled :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(carrier_supervisor_settled));
+
+  c_sweep_step :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_carrier_sweep_step);
+
+  c_fast_pass_held :
+  cover property (@(posedge clk) disable iff (!rst_n) below_sweep && fast);
 
 endmodule
 

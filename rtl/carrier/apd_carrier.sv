@@ -9,6 +9,7 @@ module apd_carrier
     input  hsym_t                              symsync_carrier_hsym,
     input  carrier_cfg_t                       hostif_carrier_cfg,
     input  sup_ctrl_t                          supervisor_carrier_ctrl,
+    input  reacq_t                             supervisor_carrier_reacq,
     output logic signed     [DopplerWidth-1:0] carrier_chain_doppler,
     output prompt_t                            carrier_chain_prompt,
     output logic                               carrier_supervisor_prelock,
@@ -34,6 +35,7 @@ module apd_carrier
     mode_next.verify_on   = state >= RxCarrierVerify;
     mode_next.track_on    = state >= RxCarrierTrack;
     mode_next.sweep_entry = supervisor_carrier_ctrl.entry && state == RxCarrierSweep;
+    mode_next.fast        = supervisor_carrier_ctrl.fast_reacq;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,6 +129,8 @@ module apd_carrier
       .carrier_loop_verify_on   (mode_q.verify_on),
       .carrier_loop_track_on    (mode_q.track_on),
       .carrier_loop_sweep_entry (mode_q.sweep_entry),
+      .carrier_loop_fast        (mode_q.fast),
+      .carrier_loop_stored      (supervisor_carrier_reacq.doppler),
       .lockdet_loop_prelock     (carrier_supervisor_prelock),
       .lockdet_loop_lock        (carrier_supervisor_lock),
       .lockdet_loop_skip        (lockdet_loop_skip),
@@ -186,7 +190,8 @@ module apd_carrier
                            codegen_carrier_replica.phase,
                            symsync_carrier_hsym.second,
                            supervisor_carrier_ctrl.dttl_restart,
-                           supervisor_carrier_ctrl.fast_reacq,
+                           supervisor_carrier_reacq.coast,
+                           supervisor_carrier_reacq.window,
                            loop_carrier_busy,
                            lockdet_carrier_busy,
                            loop_carrier_doppler_load,

@@ -12,6 +12,8 @@ module apd_carrier_loop
     input  logic                            carrier_loop_verify_on,
     input  logic                            carrier_loop_track_on,
     input  logic                            carrier_loop_sweep_entry,
+    input  logic                            carrier_loop_fast,          // fast reacquisition pass
+    input  logic signed [ DopplerWidth-1:0] carrier_loop_stored,
     input  logic                            lockdet_loop_prelock,
     input  logic                            lockdet_loop_lock,
     input  logic                            lockdet_loop_skip,
@@ -46,6 +48,7 @@ module apd_carrier_loop
   localparam logic [4:0] StepOutput = 5'd24;
   localparam logic [4:0] StepDoppler = 5'd25;
   localparam int unsigned MulLatency = 2;
+  localparam int unsigned AverageCountWidth = AverageShiftMax + 1;
 
   logic       busy_q;
   logic [4:0] step_q;
@@ -78,8 +81,14 @@ module apd_carrier_loop
   logic open_q;  // loop terms forced to zero
   logic reset_integrators_q;
   logic fold_q;
+  logic load_q;
+  logic average_on_q;  // CARRIER_VERIFY
+  logic track_entry_q;
+  logic average_ready_q;
+  logic [AverageCountWidth-1:0] average_count_q;  // updates in CARRIER_VERIFY
   logic clear_pending_q;
   logic fold_pending_q;
+  logic load_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +99,10 @@ module apd_carrier_loop
       open_q              <= 1'b1;
       reset_integrators_q <= 1'b0;
       fold_q              <= 1'b0;
+      load_q              <= 1'b0;
+      average_on_q        <= 1'b0;
+      track_entry_q       <= 1'b0;
+      average_ready_q     <= 1'b0;
     end else if (start) begin
       loop_on_q           <= carrier_loop_on;
       third_order_q       <= carrier_loop_track_on;
@@ -97,21 +110,30 @@ module apd_carrier_loop
       agc_slow_q          <= carrier_loop_track_on;
       open_q              <= ~carrier_loop_on | lockdet_loop_skip;
       reset_integrators_q <= clear_pending_q | fold_pending_q;
-      fold_q              <= fold_pending_q;
+      fold_q              <= fold_pending_q & ~clear_pending_q & ~load_pending_q;
+      load_q              <= load_pending_q;
+      average_on_q        <= carrier_loop_verify_on & ~carrier_loop_track_on;
+      track_entry_q       <= carrier_loop_track_on & ~third_order_q;
+      average_ready_q     <= average_count_q != '0;
     end
   end
 
-  // A request that arrives while an update runs waits for the next one
+  // A request that arrives while an update runs waits for the next one. A
+  // failed verification leaves the loop out of the fold, so that the sweep
+  // resumes where it stopped and not where the pull-in loop wandered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_pending_q <= 1'b0;
       fold_pending_q  <= 1'b0;
+      load_pending_q  <= 1'b0;
     end else if (!carrier_loop_on) begin
       clear_pending_q <= 1'b0;
       fold_pending_q  <= 1'b0;
+      load_pending_q  <= 1'b0;
     end else if (start || lockdet_loop_clear || carrier_loop_sweep_entry) begin
       clear_pending_q <= lockdet_loop_clear | (clear_pending_q & ~start);
       fold_pending_q  <= carrier_loop_sweep_entry | (fold_pending_q & ~start);
+      load_pending_q  <= carrier_loop_sweep_entry ? carrier_loop_fast : load_pending_q & ~start;
     end
   end
 
@@ -412,6 +434,16 @@ module apd_carrier_loop
     return saturate_loop((LoopWidth + 5)'(a) + (LoopWidth + 5)'(b));
   endfunction
 
+  // Pull-in bound on V1, the span of PullinBoundWidth integer bits
+  localparam int unsigned BoundTop = LoopFrac + PullinBoundWidth - 1;
+
+  function automatic logic signed [LoopWidth-1:0] bound_pullin(logic signed [LoopWidth-1:0] value);
+    if (value[LoopWidth-1:BoundTop] != {(LoopWidth - BoundTop) {value[LoopWidth-1]}}) begin
+      return {{(LoopWidth - BoundTop) {value[LoopWidth-1]}}, {BoundTop{~value[LoopWidth-1]}}};
+    end
+    return value;
+  endfunction
+
   logic        [                  5:0] term_shift;
   logic signed [MulWidth+LoopFrac-1:0] term_wide;
   logic signed [        LoopWidth-1:0] term_aligned;
@@ -447,10 +479,12 @@ module apd_carrier_loop
   end
 
   // INTEGRATORS
+  logic signed [LoopWidth-1:0] average_q;
   logic signed [LoopWidth-1:0] rate_q;  // V2
   logic signed [LoopWidth-1:0] frequency_q;  // V1
   logic signed [LoopWidth-1:0] sum_q;
   logic signed [LoopWidth-1:0] output_q;  // Y
+  logic signed [LoopWidth-1:0] frequency_next;
   logic                        loop_step;
 
   assign loop_step = busy_q & loop_on_q & carrier_loop_on;
@@ -477,13 +511,26 @@ module apd_carrier_loop
     end
   end
 
+  // The first update in track starts V1 from its average over CARRIER_VERIFY. The wide pull-in
+  // loop leaves about 100 Hz rms of noise on V1 at 48.3 dB-Hz, and an error above about 250 Hz at
+  // the change of order makes the narrow loop slip.
+  always_comb begin
+    if (reset_integrators_q) begin
+      frequency_next = add_loop('0, sum_q);
+    end else if (track_entry_q && average_ready_q) begin
+      frequency_next = add_loop(average_q, sum_q);
+    end else begin
+      frequency_next = add_loop(frequency_q, sum_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frequency_q <= '0;
     end else if (!carrier_loop_on) begin
       frequency_q <= '0;
     end else if (loop_step && step_q == StepFrequency) begin
-      frequency_q <= add_loop(reset_integrators_q ? '0 : frequency_q, sum_q);
+      frequency_q <= third_order_q ? frequency_next : bound_pullin(frequency_next);
     end
   end
 
@@ -496,6 +543,53 @@ module apd_carrier_loop
       output_q <= add_loop(frequency_q, term1_q);
     end
   end
+
+  // FREQUENCY AVERAGE
+  // A running mean whose weight halves at each power of two of the update count, held to an
+  // exponential average of 2^AverageShiftMax updates once the count passes it.
+  logic        [AverageCountWidth-1:0] average_count_next;
+  logic        [                  3:0] average_shift;
+  logic signed [     AverageWidth-1:0] average_short_q;
+  logic signed [       AverageWidth:0] average_difference_q;
+  logic signed [     AverageWidth-1:0] frequency_short;
+
+  assign frequency_short = frequency_q[LoopFrac+PullinBoundWidth-1:LoopFrac-AverageFrac];
+  assign average_count_next = average_count_q == '1 ? average_count_q : average_count_q + 1'b1;
+
+  always_comb begin
+    average_shift = '0;
+    for (int bit_index = 0; bit_index < AverageCountWidth; bit_index++) begin
+      if (average_count_next[bit_index]) begin
+        average_shift = 4'(bit_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      average_difference_q <= '0;
+    end else if (loop_step && step_q == StepOutput && average_on_q) begin
+      average_difference_q <= (AverageWidth + 1)'(frequency_short) - (AverageWidth + 1)'(average_short_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      average_count_q <= '0;
+      average_short_q <= '0;
+    end else if (start && !(carrier_loop_verify_on && !carrier_loop_track_on)) begin
+      average_count_q <= '0;
+    end else if (loop_step && step_q == StepDoppler && average_on_q) begin
+      average_count_q <= average_count_next;
+      average_short_q <= average_short_q + AverageWidth'(average_difference_q >>> average_shift);
+    end
+  end
+
+  assign average_q = {
+    {(LoopWidth - AverageWidth - (LoopFrac - AverageFrac)) {average_short_q[AverageWidth-1]}},
+    average_short_q,
+    {(LoopFrac - AverageFrac) {1'b0}}
+  };
 
   // SWEEP
   logic signed [SweepWidth-1:0] sweep_q;
@@ -514,7 +608,7 @@ module apd_carrier_loop
   assign sweep_folded = {sweep_q[SweepWidth-1], sweep_q}
                       + {frequency_q[LoopWidth-1], frequency_q[LoopWidth-1:LoopFrac-SweepFrac]};
   assign sweep_run = loop_step && step_q == StepOutput && carrier_loop_sweep_state
-                   && !lockdet_loop_prelock && !lockdet_loop_lock;
+                   && !carrier_loop_fast && !lockdet_loop_prelock && !lockdet_loop_lock;
 
   function automatic logic signed [SweepWidth-1:0] saturate_sweep(
       logic signed [SweepWidth:0] value);
@@ -531,6 +625,8 @@ module apd_carrier_loop
     end else if (!carrier_loop_on) begin
       sweep_q      <= '0;
       sweep_down_q <= 1'b0;
+    end else if (loop_step && step_q == StepFrequency && load_q) begin
+      sweep_q <= {carrier_loop_stored, {SweepFrac{1'b0}}};
     end else if (loop_step && step_q == StepFrequency && fold_q) begin
       sweep_q <= saturate_sweep(sweep_folded);
     end else if (sweep_run) begin
@@ -567,7 +663,7 @@ module apd_carrier_loop
     if (!rst_n) begin
       carrier_chain_doppler <= '0;
     end else if (!carrier_loop_on) begin
-      carrier_chain_doppler <= '0;
+      carrier_chain_doppler <= carrier_loop_fast ? carrier_loop_stored : '0;
     end else if (loop_carrier_doppler_load) begin
       if (doppler_integer[LoopWidth-LoopFrac] != doppler_integer[LoopWidth-LoopFrac-1]) begin
         carrier_chain_doppler <= {

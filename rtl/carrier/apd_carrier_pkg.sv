@@ -22,6 +22,10 @@ package apd_carrier_pkg;
   localparam int unsigned LoopFrac = 32;
   localparam int unsigned SweepWidth = 40;  // sweep register, Q32.8
   localparam int unsigned SweepFrac = 8;
+  localparam int unsigned PullinBoundWidth = 18;  // V1 integer part below CARRIER_TRACK
+  localparam int unsigned AverageFrac = 16;  // V1 average in CARRIER_VERIFY
+  localparam int unsigned AverageWidth = PullinBoundWidth + AverageFrac;
+  localparam int unsigned AverageShiftMax = 10;
 
   // LOCK DETECTOR
   localparam int unsigned PowerWidth = 32;  // I^2 + Q^2 and I^2 - Q^2
@@ -51,6 +55,7 @@ package apd_carrier_pkg;
     logic verify_on;    // CARRIER_VERIFY or later
     logic track_on;     // CARRIER_TRACK or later
     logic sweep_entry;  // first cycle of CARRIER_SWEEP
+    logic fast;         // fast reacquisition pass
   } carrier_mode_t;
 
   // Arm products of one update for the lock detector

@@ -29,8 +29,10 @@ constexpr double kArmRmsTarget = 1448.0;
 constexpr int kDopplerLatency = 28;  // cycles from the hsym strobe
 constexpr int kFlagLatency = 30;
 constexpr uint64_t kFoldWindow = 9600;  // samples, about 200 updates at 216 ksym/s
+constexpr int32_t kPullinBound = 1 << 17;  // V1 limit below CARRIER_TRACK, Doppler LSB
 
 enum RxState : uint8_t {
+  kPnVerify = 3,
   kCodePullin = 4,
   kCarrierSweep = 5,
   kCarrierVerify = 6,
@@ -40,6 +42,7 @@ enum RxState : uint8_t {
 
 const char* state_name(int state) {
   switch (state) {
+    case kPnVerify: return "PN_VERIFY";
     case kCodePullin: return "CODE_PULLIN";
     case kCarrierSweep: return "CARRIER_SWEEP";
     case kCarrierVerify: return "CARRIER_VERIFY";
@@ -161,6 +164,14 @@ struct Scenario {
   double capture_range_hz;
   double noise_scale;
   double phase_step_cycles;
+  bool no_proportional;
+  double dropout_after_s;
+  bool dropout_to_sweep;
+  double fast_verify_s;
+  double fast_pullin_s;
+  double fast_timeout_s;
+  bool has_stored;
+  double stored_hz;
 };
 
 Scenario read_scenario(const apd::Plusargs& args) {
@@ -199,6 +210,14 @@ Scenario read_scenario(const apd::Plusargs& args) {
   s.capture_range_hz = args.number("capture_range", 3000.0);
   s.noise_scale = args.number("noise_scale", 1.0);
   s.phase_step_cycles = args.number("phase_step", 0.0);
+  s.no_proportional = args.has("no_proportional");
+  s.dropout_after_s = args.number("dropout_after", 0.005);
+  s.dropout_to_sweep = args.text("dropout_to", "verify") == "sweep";
+  s.fast_verify_s = args.number("fast_verify", 0.001);
+  s.fast_pullin_s = args.number("fast_pullin", 0.001);
+  s.fast_timeout_s = args.number("fast_timeout", 1.0);
+  s.has_stored = args.has("stored");
+  s.stored_hz = args.number("stored", 0.0);
   return s;
 }
 
@@ -212,11 +231,12 @@ void configure(Vapd_carrier& top, const Scenario& s) {
   const double zeta = 0.7071;
   const double loop_scale = s.open_loop ? 0.0 : 1.0;
   const double omega = 2.0 * s.pull_bl / (zeta + 1.0 / (4.0 * zeta));
-  const Gain pull1 = split_gain(loop_scale * 2.0 * zeta * omega * half_symbol / g0);
   const Gain pull2 = split_gain(loop_scale * std::pow(omega * half_symbol, 2) / g0);
 
   const double w = s.track_bl / 0.7845 * half_symbol;
-  const Gain track1 = split_gain(loop_scale * 2.4 * w / g0);
+  const double proportional_scale = s.no_proportional ? 0.0 : loop_scale;
+  const Gain pull1 = split_gain(proportional_scale * 2.0 * zeta * omega * half_symbol / g0);
+  const Gain track1 = split_gain(proportional_scale * 2.4 * w / g0);
   const Gain track2 = split_gain(loop_scale * 1.1 * w * w / g0);
   const Gain track3 = split_gain(loop_scale * w * w * w / g0);
 
@@ -264,6 +284,7 @@ class Baseband {
     bool ends_half_symbol;
     bool second_half;
     double phase_error;  // 2φ, radians
+    double phase;        // φ, radians, not wrapped
     double true_frequency;
   };
 
@@ -300,6 +321,7 @@ class Baseband {
     out.ends_half_symbol = half_next != half;
     out.second_half = (half % 2) != 0;
     out.phase_error = wrap_pi(2.0 * error);
+    out.phase = error;
     out.true_frequency = s_.offset_hz + s_.rate_hz_s * t;
 
     // The NCO advances by the Doppler word of about 1 us ago on every clk
@@ -369,6 +391,10 @@ int main(int argc, char** argv) {
   }
   Baseband baseband(s, seed);
   apd::Rng timing_rng(seed, "hsym_delay");
+  const uint32_t sweep_step_word =
+      settings == "design_point"
+          ? static_cast<uint32_t>(RESET_FIELD(CR_SWEEP_STEP, SWEEP_STEP))
+          : static_cast<uint32_t>(std::lround(s.sweep_rate_hz_s / (2.0 * s.symbol_rate) / kDopplerLsb * 256.0));
 
   const uint64_t total_samples = static_cast<uint64_t>(s.duration_s * kSampleRate);
   // The run length is the cycle watchdog of a test that waits for tracking
@@ -438,10 +464,48 @@ int main(int argc, char** argv) {
   uint64_t verify_count = 0;
   double phase_sum = 0.0, phase_square = 0.0, frequency_error_sum = 0.0;
   uint64_t measured = 0;
+
+  // Prompt phase φ against the Costas point held at the start of the window, in 1 ms blocks
+  constexpr uint64_t kBlock = 20833;
+  double costas_point = 0.0;
+  int slips = 0;
+  double phi_square = 0.0, cos_sum = 0.0, block_square = 0.0, worst_block = 0.0;
+  uint64_t block_count = 0;
+
+  // Slips in the first 20 ms after each entry into CARRIER_TRACK
+  constexpr double kEntryWindow = 0.02;
+  double entry_time = -1.0, entry_point = 0.0;
+  int entries = 0, entry_slips = 0;
   int metric_now = 0;
   int metric_before_step = 0;
   double phase_step_time = -1.0;
   bool phase_stepped = false;
+
+  // Fast reacquisition, with the supervisor store and the pass played by the bench
+  const auto word = [](double hz) { return static_cast<int32_t>(std::lround(hz / kDopplerLsb)); };
+  bool fast = false;
+  bool fast_done = false;
+  bool fast_reentered = false;
+  bool stored_valid = s.has_stored;
+  int32_t stored = s.has_stored ? word(s.stored_hz) : 0;
+  int32_t dropout_stored = 0;
+  double state_time = 0.0;
+  double dropout_time = -1.0;
+  double fast_sweep_time = -1.0;
+  uint64_t cycles_in_state = 0;
+  uint64_t held_checked = 0, held_errors = 0;
+  uint64_t fast_updates = 0, fast_update_errors = 0;
+  int fast_locks = 0;
+  uint64_t resumed_updates = 0, resumed_errors = 0;
+  int resumed_sign = 0;
+  double fast_prelock_time = -1.0;
+
+  // Loop frequency bound in CARRIER_SWEEP and CARRIER_VERIFY
+  int32_t pullin_high = 0, pullin_low = 0;
+  uint64_t outside_bound = 0;
+  int failed_verifications = 0;
+  const int32_t sweep_low_word = word(s.sweep_low_hz);
+  const int32_t sweep_high_word = word(s.sweep_high_hz);
 
   // After a reset or a carrier loss the acquisition is judged again from the start
   const auto start_over = [&](int32_t doppler_before) {
@@ -480,8 +544,10 @@ int main(int argc, char** argv) {
       top->codegen_carrier_replica = slot_cycle == 0 ? pack_replica(sample) : 0;
       const bool hsym = sample.ends_half_symbol && slot_cycle == 2 + hsym_delay;
       top->symsync_carrier_hsym = hsym ? static_cast<uint8_t>(2 | (sample.second_half ? 1 : 0)) : 0;
-      top->supervisor_carrier_ctrl = static_cast<uint8_t>((state << 3) | (entry ? 4 : 0));
+      top->supervisor_carrier_ctrl = static_cast<uint8_t>((state << 3) | (entry ? 4 : 0) | (fast ? 1 : 0));
+      top->supervisor_carrier_reacq = static_cast<uint64_t>(static_cast<uint32_t>(dropout_stored));
       entry = false;
+      ++cycles_in_state;
       if (hsym && state == kCodePullin) ++pullin_hsyms;
 
       // Inputs change on the falling edge, so the assertions sample them at the next rising edge
@@ -494,6 +560,10 @@ int main(int argc, char** argv) {
       ++cycle;
       if (slot_cycle == 0) ++samples_in;
       if (hsym) hsym_cycle = cycle;
+      if (hsym && !fast && state >= kCarrierTrack && top->carrier_supervisor_lock && !s.has_stored) {
+        stored = static_cast<int32_t>(top->carrier_chain_doppler);
+        stored_valid = true;
+      }
 
       if (in_reset) {
         const bool quiet = top->carrier_chain_doppler == 0 && top->carrier_chain_prompt == 0 &&
@@ -533,7 +603,55 @@ int main(int argc, char** argv) {
       const bool lock = top->carrier_supervisor_lock;
       const bool settled = top->carrier_supervisor_settled;
       const int32_t doppler_now = static_cast<int32_t>(top->carrier_chain_doppler);
-      if (state == kCodePullin && doppler_now != 0) doppler_nonzero_early = true;
+      if (state == kCodePullin && !fast && cycles_in_state > 1 && doppler_now != 0) {
+        doppler_nonzero_early = true;
+      }
+
+      // The stored word takes the Doppler output from the second cycle of a fast pass below the sweep
+      if (fast && state < kCarrierSweep && cycles_in_state > 1) {
+        ++held_checked;
+        if (doppler_now != dropout_stored && held_errors++ < 5) {
+          report.fail("%s of a fast pass: Doppler word %d, stored word %d", state_name(state),
+                      doppler_now, dropout_stored);
+        }
+      }
+
+      // With the loop open the sweep register alone drives the Doppler word
+      if (doppler_now != last_doppler || (hsym_cycle != 0 && cycle == hsym_cycle + kDopplerLatency - 1)) {
+        const bool update = hsym_cycle != 0 && cycle == hsym_cycle + kDopplerLatency - 1;
+        if (update && fast && state >= kCarrierSweep && s.open_loop) {
+          ++fast_updates;
+          if (doppler_now != dropout_stored && fast_update_errors++ < 5) {
+            report.fail("%s of a fast pass: Doppler word %d after an update, stored word %d",
+                        state_name(state), doppler_now, dropout_stored);
+          }
+        }
+        if (update && fast_reentered && s.open_loop && resumed_updates < 200) {
+          ++resumed_updates;
+          const int64_t moved = static_cast<int64_t>(doppler_now) - dropout_stored;
+          if (resumed_sign == 0) resumed_sign = moved >= 0 ? 1 : -1;
+          const int64_t expected = resumed_sign * static_cast<int64_t>(resumed_updates) *
+                                   static_cast<int64_t>(sweep_step_word) / 256;
+          if (std::llabs(moved - expected) > 1 && resumed_errors++ < 5) {
+            report.fail("sweep after the fast pass: update %llu moved %lld LSB from the stored word, expected %lld",
+                        static_cast<unsigned long long>(resumed_updates), static_cast<long long>(moved),
+                        static_cast<long long>(expected));
+          }
+        }
+      }
+
+      // Loop frequency in the pull-in states, with the sweep range and the bound
+      if ((state == kCarrierSweep || state == kCarrierVerify) && cycles_in_state > 1) {
+        pullin_high = std::max(pullin_high, doppler_now);
+        pullin_low = std::min(pullin_low, doppler_now);
+        if (s.no_proportional && (doppler_now > sweep_high_word + kPullinBound ||
+                                  doppler_now < sweep_low_word - kPullinBound - 1)) {
+          if (outside_bound++ < 5) {
+            report.fail("%s: Doppler word %d outside the sweep range %d to %d and the bound of %d",
+                        state_name(state), doppler_now, sweep_low_word, sweep_high_word, kPullinBound);
+          }
+        }
+      }
 
       // Update latencies, counted from the cycle of the hsym strobe
       if (doppler_now != last_doppler && state >= kCarrierSweep) {
@@ -561,12 +679,14 @@ int main(int argc, char** argv) {
       if (state == kCarrierSweep && !prelock_seen) {
         sweep_reach_hz = std::max(sweep_reach_hz, std::fabs(doppler_now * kDopplerLsb));
       }
+      if (prelock && !last_prelock && fast && fast_prelock_time < 0.0) fast_prelock_time = now;
       if (prelock && !last_prelock) {
         ++prelock_rises;
         if (!prelock_seen) prelock_time = now;
         prelock_seen = true;
       }
       if (!prelock && last_prelock && !lock) {
+        ++failed_verifications;
         const double verify_mean = verify_count ? verify_sum / verify_count : 0.0;
         failures.push_back({now, verify_mean, direction_at_prelock});
         report.note("verification failed at %.4f s, mean NCO in verify %.1f Hz", now, verify_mean);
@@ -603,7 +723,41 @@ int main(int argc, char** argv) {
       }
 
       int next_state = state;
-      if (!reentry_done && s.reentry_at_s > 0.0 && now >= s.reentry_at_s &&
+      bool next_fast = false;
+      const bool dropout_due =
+          s.name == "fast" && !fast_done && !fast && stored_valid &&
+          ((s.has_stored && state == kCarrierSweep && now >= state_time + s.dropout_after_s) ||
+           (!s.has_stored && settled_seen && now >= settled_time + s.dropout_after_s));
+      if (dropout_due) {
+        next_state = s.dropout_to_sweep ? kCarrierSweep : kPnVerify;
+        next_fast = true;
+        dropout_stored = stored;
+        dropout_time = now;
+        report.note("%.4f s: dropout, fast pass from %.1f Hz", now, stored * kDopplerLsb);
+        start_over(doppler_now);
+      } else if (fast) {
+        next_fast = true;
+        if (state == kPnVerify && now >= state_time + s.fast_verify_s) {
+          next_state = kCodePullin;
+        } else if (state == kCodePullin && now >= state_time + s.fast_pullin_s) {
+          next_state = kCarrierSweep;
+        } else if (state == kCarrierSweep && prelock) {
+          next_state = kCarrierVerify;
+        } else if (state == kCarrierSweep && now >= state_time + s.fast_timeout_s) {
+          next_state = kCarrierSweep;
+          next_fast = false;
+          fast_reentered = true;
+          report.note("%.4f s: fast pass timed out, full sweep", now);
+        } else if (state == kCarrierVerify && lock) {
+          next_state = kCarrierTrack;
+          next_fast = false;
+          ++fast_locks;
+        } else if (state == kCarrierVerify && !prelock) {
+          next_state = kCarrierSweep;
+          next_fast = false;
+        }
+        if (!next_fast) fast_done = true;
+      } else if (!reentry_done && s.reentry_at_s > 0.0 && now >= s.reentry_at_s &&
           state >= kCarrierTrack) {
         next_state = kCarrierSweep;
         reentry_done = true;
@@ -628,11 +782,15 @@ int main(int argc, char** argv) {
           settled_start = now + 0.002;
         }
       }
-      if (next_state != state) {
-        report.note("%.4f s: %s -> %s, NCO at %.1f Hz", now, state_name(state),
-                    state_name(next_state), doppler_now * kDopplerLsb);
+      if (next_state != state || next_fast != fast) {
+        report.note("%.4f s: %s -> %s%s, NCO at %.1f Hz", now, state_name(state),
+                    state_name(next_state), next_fast ? " (fast)" : "", doppler_now * kDopplerLsb);
+        if (next_state == kCarrierSweep && next_fast) fast_sweep_time = now;
         state = next_state;
+        fast = next_fast;
         entry = true;
+        state_time = now;
+        cycles_in_state = 0;
         verify_sum = 0.0;
         verify_count = 0;
       }
@@ -647,10 +805,40 @@ int main(int argc, char** argv) {
       ++after_count;
     }
 
+    if (state >= kCarrierTrack && entry_time < 0.0) {
+      entry_time = now;
+      entry_point = kPi * std::round(sample.phase / kPi);
+      ++entries;
+    } else if (state < kCarrierTrack) {
+      entry_time = -1.0;
+    }
+    if (entry_time >= 0.0 && now < entry_time + kEntryWindow) {
+      const double phi = sample.phase - entry_point;
+      if (std::fabs(phi) > 0.5 * kPi) {
+        ++entry_slips;
+        entry_point += kPi * std::round(phi / kPi);
+      }
+    }
+
     // Tracking error against the stimulus
     if (settled_start >= 0.0 && now >= settled_start && now < settled_start + s.measure_s) {
       phase_sum += sample.phase_error;
       phase_square += sample.phase_error * sample.phase_error;
+      if (measured == 0) costas_point = kPi * std::round(sample.phase / kPi);
+      const double phi = sample.phase - costas_point;
+      if (std::fabs(phi) > 0.5 * kPi) {
+        ++slips;
+        costas_point += kPi * std::round(phi / kPi);
+      }
+      const double phi_now = sample.phase - costas_point;
+      phi_square += phi_now * phi_now;
+      cos_sum += std::cos(phi_now);
+      block_square += phi_now * phi_now;
+      if (++block_count == kBlock) {
+        worst_block = std::max(worst_block, std::sqrt(block_square / kBlock));
+        block_square = 0.0;
+        block_count = 0;
+      }
       frequency_error_sum += doppler * kDopplerLsb - sample.true_frequency;
       ++measured;
     }
@@ -661,15 +849,18 @@ int main(int argc, char** argv) {
         doppler_after_reject.push_back(doppler * kDopplerLsb);
       }
     }
-    const bool disturbances_done =
-        (s.reset_at_s <= 0.0 || reset_done) && (s.reentry_at_s <= 0.0 || reentry_done);
-    if (s.name != "falselock" && s.name != "saturate" && disturbances_done && settled_start >= 0.0 &&
+    const bool disturbances_done = (s.reset_at_s <= 0.0 || reset_done) &&
+                                   (s.reentry_at_s <= 0.0 || reentry_done) &&
+                                   (s.name != "fast" || fast_done);
+    if (s.name != "falselock" && s.name != "saturate" && s.name != "wander" && !s.open_loop &&
+        disturbances_done && settled_start >= 0.0 &&
         now >= settled_start + s.measure_s) {
       measurement_done = true;
       break;
     }
   }
-  if (s.name == "pullin" && !measurement_done && watchdog.expired(cycle)) {
+  if ((s.name == "pullin" || (s.name == "fast" && !s.open_loop)) && !measurement_done &&
+      watchdog.expired(cycle)) {
     report.fail("watchdog: tracking not measured within %llu cycles",
                 static_cast<unsigned long long>(watchdog.limit()));
   }
@@ -678,13 +869,64 @@ int main(int argc, char** argv) {
   report.note("%llu samples, %llu cycles, %llu prompts, prelock %.4f s, lock %.4f s, settled %.4f s",
               static_cast<unsigned long long>(samples_in), static_cast<unsigned long long>(cycle),
               static_cast<unsigned long long>(prompt_count), prelock_time, lock_time, settled_time);
+  if (entries > 0) {
+    report.note("%d entries into CARRIER_TRACK, %d slips of the prompt phase in the first %.0f ms after them",
+                entries, entry_slips, 1e3 * kEntryWindow);
+  }
+  if (args.has("entry_slips")) {
+    CHECK(entries > 0 && entry_slips == 0, "no slip of the prompt phase after entering CARRIER_TRACK (%d in %d entries)",
+          entry_slips, entries);
+  }
   CHECK(prompt_count > 0 && prompt_errors == 0, "every prompt matches the despreader arithmetic");
   CHECK(!doppler_nonzero_early, "Doppler word is zero in CODE_PULLIN");
-  // The saturation case holds the Doppler word at zero, so it checks only the flag latency
-  CHECK((doppler_updates > 0 || s.name == "saturate") && flag_changes > 0 && latency_errors == 0,
+  // The saturation case holds the Doppler word at zero, so it checks only the flag latency, and an
+  // open-loop fast pass that times out can pass without a preliminary lock
+  CHECK((doppler_updates > 0 || s.name == "saturate") && (flag_changes > 0 || s.name == "fast") &&
+            latency_errors == 0,
         "%llu Doppler updates and %llu flag changes at their documented latency",
         static_cast<unsigned long long>(doppler_updates),
         static_cast<unsigned long long>(flag_changes));
+
+  if (s.name == "fast") {
+    report.note("fast pass: dropout at %.4f s, stored word %d (%.1f Hz), full sweep %s",
+                dropout_time, dropout_stored, dropout_stored * kDopplerLsb,
+                fast_reentered ? "restarted" : "not needed");
+    CHECK(dropout_time >= 0.0, "dropout and fast pass played");
+    if (!s.dropout_to_sweep) {
+      CHECK(held_checked > 0 && held_errors == 0,
+            "stored word held on the Doppler output in PN_VERIFY and CODE_PULLIN (%llu cycles)",
+            static_cast<unsigned long long>(held_checked));
+    }
+    if (s.open_loop) {
+      CHECK(fast_updates > 0 && fast_update_errors == 0,
+            "sweep held at the stored word in every update of the fast pass (%llu updates)",
+            static_cast<unsigned long long>(fast_updates));
+    } else {
+      const double relock = fast_prelock_time - fast_sweep_time;
+      report.note("fast pass: prelock %.4f s after CARRIER_SWEEP, NCO %.1f to %.1f Hz in the pull-in states",
+                  relock, pullin_low * kDopplerLsb, pullin_high * kDopplerLsb);
+      CHECK(fast_prelock_time >= 0.0 && relock < s.relock_max_s,
+            "fast pass prelocked within %.4f s of CARRIER_SWEEP (%.4f s)", s.relock_max_s, relock);
+      CHECK(fast_locks == 1 && !fast_reentered, "fast pass verified lock without the full sweep");
+    }
+    if (args.has("fast_timeout")) {
+      CHECK(fast_reentered && resumed_updates >= 100 && resumed_errors == 0,
+            "full sweep restarted from the stored word after the fast pass (%llu updates checked)",
+            static_cast<unsigned long long>(resumed_updates));
+    }
+  }
+  if (s.name == "wander") {
+    report.note("pull-in states: Doppler word %d to %d, %d failed verifications", pullin_low, pullin_high,
+                failed_verifications);
+    CHECK(failed_verifications >= 3, "false preliminary locks failed verification (%d)",
+          failed_verifications);
+    CHECK(outside_bound == 0, "loop frequency within the sweep range and %d LSB in the pull-in states",
+          kPullinBound);
+    if (args.has("reach_bound")) {
+      CHECK(pullin_high >= sweep_high_word + kPullinBound - 1 || pullin_low <= sweep_low_word - kPullinBound,
+            "loop frequency reached the bound (%d to %d)", pullin_low, pullin_high);
+    }
+  }
 
   if (s.name == "falselock" || s.name == "beatnote") {
     CHECK(!failures.empty(), "verification failed (%zu times)", failures.size());
@@ -720,6 +962,8 @@ int main(int argc, char** argv) {
     CHECK(metric_now == -32767, "lock_metric saturates at -32767 with I = 0 (read %d at the end)",
           metric_now);
     CHECK(!top->carrier_supervisor_lock, "lock cleared by the dump with I = 0");
+  } else if (s.name == "wander" || (s.name == "fast" && s.open_loop)) {
+    // Judged above, with no tracking to measure
   } else if (s.name == "beatnote") {
     CHECK(prelock_rises >= 1, "beat note crossed the short threshold (%d prelocks)", prelock_rises);
     CHECK(!lock_seen, "beat note never verified");
@@ -763,6 +1007,14 @@ int main(int argc, char** argv) {
       const double frequency_error = frequency_error_sum / measured;
       report.note("track: 2phi mean %.2f deg, rms %.2f deg, NCO frequency error %.3f Hz",
                   mean * 180.0 / kPi, rms * 180.0 / kPi, frequency_error);
+      const double cos_mean = cos_sum / measured;
+      report.note("prompt phase over %.3f s: phi %.2f deg rms, worst 1 ms block %.2f deg rms, %d slips, "
+                  "mean cos %.5f (%.3f dB)",
+                  measured / kSampleRate, std::sqrt(phi_square / measured) * 180.0 / kPi,
+                  worst_block * 180.0 / kPi, slips, cos_mean, -20.0 * std::log10(cos_mean));
+      if (args.has("count_slips")) {
+        CHECK(slips == 0, "no cycle slip of the prompt phase (%d)", slips);
+      }
       CHECK(rms * 180.0 / kPi < s.jitter_max_deg, "2phi rms %.2f deg below %.1f deg",
             rms * 180.0 / kPi, s.jitter_max_deg);
       CHECK(std::fabs(mean * 180.0 / kPi) < s.mean_max_deg, "2phi mean %.2f deg within %.1f deg",
