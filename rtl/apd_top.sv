@@ -193,6 +193,7 @@ module apd_top
       .symsync_carrier_hsym      (symsync_chain_hsym),
       .hostif_carrier_cfg        (hostif_carrier_cfg),
       .supervisor_carrier_ctrl   (supervisor_chain_ctrl),
+      .supervisor_carrier_reacq  (supervisor_chain_reacq),
       .carrier_chain_doppler     (carrier_chain_doppler),
       .carrier_chain_prompt      (carrier_chain_prompt),
       .carrier_supervisor_prelock(carrier_supervisor_prelock),

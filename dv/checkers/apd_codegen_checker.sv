@@ -36,7 +36,7 @@ module apd_codegen_checker
   logic                                table_ready;
   logic                                counted;
   logic                                coast;
-  longint signed                       held_offset;  // rate terms outside a coast
+  longint signed                       held_bin;  // bin outside a coast
   longint unsigned                     period_taken;  // periods below 3 count as 3
   logic                                counted_q;
   logic                                lfsrs_match_q;
@@ -127,7 +127,7 @@ module apd_codegen_checker
       valid_q1 <= 1'b0;
       prompt_zero_q <= 1'b0;
       since_reset <= 0;
-      held_offset <= 0;
+      held_bin <= 0;
       table_ready <= 1'b0;
     end else begin
       if (!advance_ready) since_reset <= since_reset + 1;
@@ -151,8 +151,8 @@ module apd_codegen_checker
           table_ready <= 1'b1;
         end
         if (apply) begin
-          offset_now = coast ? held_offset : longint'(bin) + longint'(loop) + longint'(aid);
-          held_offset <= offset_now;
+          offset_now = (coast ? held_bin : longint'(bin)) + longint'(loop) + longint'(aid);
+          if (!coast) held_bin <= longint'(bin);
           total = longint'(cfg.chip_rate) + offset_now;
           if (total < 0) total = 0;
           if (total > 64'h0000_FFFF_FFFF_FFFF) total = 64'h0000_FFFF_FFFF_FFFF;
@@ -320,6 +320,24 @@ module apd_codegen_checker
   else $error("codegen: busy without an accepted request");
   assert property (idle_not_busy)
   else $error("codegen: busy in IDLE");
+
+  // COVER
+  c_delay_slew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    slew.valid && !busy && !slew.advance && (slew.count != '0));
+
+  c_advance_slew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    slew.valid && !busy && slew.advance && (slew.count != '0));
+
+  c_coast :
+  cover property (@(posedge clk) disable iff (!rst_n) reacq.coast);
+
+  c_aiding :
+  cover property (@(posedge clk) disable iff (!rst_n) aid != '0);
+
+  c_loop_and_bin :
+  cover property (@(posedge clk) disable iff (!rst_n) (loop != '0) && (bin != '0));
 
 endmodule
 

@@ -27,6 +27,14 @@ module apd_dll_checker
 
   logic   off;
   logic   off_q;
+  logic   coast;
+  logic   coast_q;
+  longint coast_integ;
+  longint coast_share_q;
+  longint hold_count;
+  longint hold_updates;
+  int     hold_shift;
+  longint ladder_count;
   logic   track_at_close;
   longint doppler_mean;
   longint doppler_sum;
@@ -47,6 +55,16 @@ module apd_dll_checker
   longint total_before;
 
   assign off = ctrl.state < RxCodePullin;
+  assign coast = ctrl.fast_reacq && ctrl.state == RxPnVerify;
+  assign coast_integ = clamp(model_integ + (model_aid <<< 12), IntegMin, IntegMax);
+
+  always_comb begin
+    int shift;
+    shift = int'(cfg.pull_kp_shift) - int'(cfg.pull_ki_shift) + 2;
+    shift = shift < 0 ? 0 : (shift > 20 ? 20 : shift);
+    hold_shift = shift;
+    hold_updates = 64'sd1 <<< shift;
+  end
 
   function automatic longint clamp(input longint value, input longint low, input longint high);
     return value < low ? low : (value > high ? high : value);
@@ -64,10 +82,16 @@ module apd_dll_checker
     longint proportional;
     longint new_aid;
     logic engaged;
+    logic narrow;
+    int gear;
     int kp;
     int ki;
     if (!rst_n) begin
       off_q <= 1'b1;
+      coast_q <= 1'b0;
+      coast_share_q <= 0;
+      hold_count <= 0;
+      ladder_count <= 0;
       track_at_close <= 1'b0;
       doppler_mean <= 0;
       doppler_sum <= 0;
@@ -83,11 +107,15 @@ module apd_dll_checker
       switch_update <= 1'b0;
     end else begin
       off_q <= off;
+      coast_q <= coast;
+      coast_share_q <= coast_integ >>> 12;
       compare_next <= 1'b0;
       if (off) begin
-        model_integ <= 0;
+        model_integ <= coast ? coast_integ : 0;
         model_aid <= 0;
-        model_loop <= 0;
+        model_loop <= coast ? coast_integ >>> 12 : 0;
+        hold_count <= 0;
+        ladder_count <= 0;
         model_engaged <= 1'b0;
         doppler_sum <= 0;
         doppler_primed <= 1'b0;
@@ -109,8 +137,18 @@ module apd_dll_checker
         if (disc_done) done_seen <= 1'b1;
         if (commit) begin
           d = longint'(disc_value);
-          kp = track_at_close ? int'(cfg.track_kp_shift) : int'(cfg.pull_kp_shift);
-          ki = track_at_close ? int'(cfg.track_ki_shift) : int'(cfg.pull_ki_shift);
+          narrow = track_at_close && hold_count >= hold_updates;
+          kp = int'(cfg.pull_kp_shift);
+          ki = int'(cfg.pull_ki_shift);
+          if (narrow) begin
+            gear = 0;
+            while ((((ladder_count >>> hold_shift) + 2) >>> (gear + 1)) != 0) gear++;
+            kp = kp > int'(cfg.track_kp_shift) + gear ? kp - gear : int'(cfg.track_kp_shift);
+            ki = ki > int'(cfg.track_ki_shift) + 2 * gear ? ki - 2 * gear : int'(cfg.track_ki_shift);
+          end
+          if (hold_count < hold_updates) hold_count <= hold_count + 1;
+          if (!track_at_close) ladder_count <= 0;
+          else if (narrow && ladder_count < (64'sd1 <<< 24) - 1) ladder_count <= ladder_count + 1;
           fold = (model_engaged && !track_at_close) ? (model_aid <<< 12) : 0;
           integ = clamp(model_integ + fold + (d <<< ki), IntegMin, IntegMax);
           proportional = d <<< kp;
@@ -157,9 +195,19 @@ module apd_dll_checker
       assert (longint'($signed(status.integrator)) == (expect_integ >>> 12))
       else $error("dll: integrator %0d, expected %0d", status.integrator, expect_integ >>> 12);
     end
-    if (rst_n && off_q) begin
+    if (rst_n && off_q && !coast_q) begin
       assert (loop == '0 && aid == '0 && !settled)
       else $error("dll: outputs not zero below CODE_PULLIN");
+    end
+    if (rst_n && coast_q) begin
+      assert (longint'(loop) == coast_share_q && aid == '0 && !settled)
+      else
+        $error(
+            "dll: loop %0d aid %0d after a coast cycle, expected the integrator share %0d",
+            loop,
+            aid,
+            coast_share_q
+        );
     end
     if (rst_n && !off) begin
       assert (!(close && !start))

@@ -146,8 +146,8 @@ void CodegenModel::edge(const CodegenInputs &in) {
 
   // APPLY EDGE
   if (in.valid) {
-    if (!in.coast) held_offset_ = in.bin + in.loop + in.aid;
-    const int64_t offset = held_offset_;
+    if (!in.coast) held_bin_ = in.bin;
+    const int64_t offset = held_bin_ + in.loop + in.aid;
     Replica r;
     r.valid = true;
     r.re = in.re;

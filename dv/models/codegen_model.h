@@ -94,7 +94,7 @@ class CodegenModel {
 
   uint64_t absorbed_ = 0, advance_steps_ = 0, accepted_ = 0;
   uint64_t edges_ = 0;  // edges since reset
-  int64_t held_offset_ = 0;  // rate terms of the last sample outside a coast
+  int64_t held_bin_ = 0;  // bin of the last sample outside a coast
 };
 
 // Advance steps wait until the edge distances exist after reset

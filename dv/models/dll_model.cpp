@@ -23,6 +23,18 @@ DllMode dll_mode_of_state(int state) {
   return DllMode::track;
 }
 
+int dll_hold_shift(const DllConfig &config) {
+  const int shift = static_cast<int>(config.pull_kp_shift) - static_cast<int>(config.pull_ki_shift) + 2;
+  return std::max(0, std::min(20, shift));
+}
+
+int dll_gear(const DllConfig &config, uint64_t ladder_count) {
+  const uint64_t mark = (ladder_count >> dll_hold_shift(config)) + 2;
+  int gear = 0;
+  while ((mark >> (gear + 1)) != 0) ++gear;
+  return gear;
+}
+
 int32_t dll_discriminator(uint64_t early_power, uint64_t late_power) {
   const uint64_t sum = early_power + late_power;
   if (sum == 0) return 0;
@@ -45,8 +57,11 @@ void DllModel::clear() {
   close_pending_ = false;
   busy_ = false;
   integrator_ = 0;
+  committed_integrator_ = 0;
   smoothed_ = 0;
   settle_count_ = 0;
+  hold_count_ = 0;
+  ladder_count_ = 0;
   engaged_ = false;
   doppler_ref_ = 0;
   doppler_sum_ = 0;
@@ -77,8 +92,22 @@ void DllModel::close_piece() {
 void DllModel::update(DllMode mode, int32_t doppler, uint64_t early_power, uint64_t late_power) {
   const int32_t d = dll_discriminator(early_power, late_power);
   const bool track = mode == DllMode::track;
-  const int kp = static_cast<int>(track ? config_.track_kp_shift : config_.pull_kp_shift);
-  const int ki = static_cast<int>(track ? config_.track_ki_shift : config_.pull_ki_shift);
+  const uint64_t hold = uint64_t{1} << dll_hold_shift(config_);
+  const bool narrow = track && hold_count_ >= hold;
+  int kp = static_cast<int>(config_.pull_kp_shift);
+  int ki = static_cast<int>(config_.pull_ki_shift);
+  if (narrow) {
+    const int gear = dll_gear(config_, ladder_count_);
+    const int track_kp = static_cast<int>(config_.track_kp_shift), track_ki = static_cast<int>(config_.track_ki_shift);
+    kp = kp > track_kp + gear ? kp - gear : track_kp;
+    ki = ki > track_ki + 2 * gear ? ki - 2 * gear : track_ki;
+  }
+  if (hold_count_ < hold) ++hold_count_;
+  if (!track) {
+    ladder_count_ = 0;
+  } else if (narrow && ladder_count_ < (uint64_t{1} << 24) - 1) {
+    ++ladder_count_;
+  }
 
   // Doppler mean
   const int64_t mean_before = floor_divide(doppler_sum_, 8);
@@ -116,6 +145,7 @@ void DllModel::update(DllMode mode, int32_t doppler, uint64_t early_power, uint6
   next_loop_ = loop;
   next_aid_ = aid_state_;
   next_integrator_ = integrator_ >> 12;
+  next_full_integrator_ = integrator_;
   next_discriminator_ = d;
   next_settled_ = settle_count_ >= std::max<uint32_t>(config_.settle_len, 1);
   ++updates_;
@@ -126,12 +156,20 @@ void DllModel::edge(const DllInputs &in) {
   const DllMode mode = dll_mode_of_state(in.state);
 
   if (mode == DllMode::off) {
+    // Coast of a fast pass: aiding folded into the integrator, loop output its top 36 bits
+    const bool coast = in.fast_reacq && in.state == kPnVerify;
+    const int64_t kept = saturate_signed(committed_integrator_ + aid_ * 4096, 48);
     clear();
+    if (coast) {
+      integrator_ = committed_integrator_ = kept;
+      loop_ = floor_divide(kept, 12);
+    }
     return;
   }
 
   // Output edges of a running update, the settle flag one edge after the rest
   if (busy_ && k == output_edge_) {
+    committed_integrator_ = next_full_integrator_;
     loop_ = next_loop_;
     aid_ = next_aid_;
     status_integrator_ = next_integrator_;

@@ -17,6 +17,12 @@ enum class DllMode { off, pull, track };
 
 DllMode dll_mode_of_state(int state);
 
+// Updates since the off mode before track mode may narrow, as a power of two
+int dll_hold_shift(const DllConfig &config);
+
+// Gear of a track update after the hold, from the track updates after the hold before it
+int dll_gear(const DllConfig &config, uint64_t ladder_count);
+
 // Inputs present during the cycle that ends at an edge
 struct DllInputs {
   int state = 0;
@@ -25,6 +31,7 @@ struct DllInputs {
   int early = 0, late = 0;
   bool hsym = false;
   int32_t doppler = 0;
+  bool fast_reacq = false;
 };
 
 // Discriminator of the shift-subtract unit
@@ -64,8 +71,11 @@ class DllModel {
   uint64_t output_edge_ = 0;
 
   int64_t integrator_ = 0;
+  int64_t committed_integrator_ = 0;  // integrator as the outputs show it
   int64_t smoothed_ = 0;
   uint32_t settle_count_ = 0;
+  uint64_t hold_count_ = 0;
+  uint64_t ladder_count_ = 0;
   bool engaged_ = false;
   int64_t doppler_ref_ = 0;
   int64_t doppler_sum_ = 0;
@@ -73,7 +83,7 @@ class DllModel {
   int64_t aid_state_ = 0;
 
   // Results waiting for the output edge
-  int64_t next_loop_ = 0, next_aid_ = 0, next_integrator_ = 0;
+  int64_t next_loop_ = 0, next_aid_ = 0, next_integrator_ = 0, next_full_integrator_ = 0;
   int32_t next_discriminator_ = 0;
   bool next_settled_ = false;
 

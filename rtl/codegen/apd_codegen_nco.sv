@@ -7,7 +7,7 @@ module apd_codegen_nco
     input logic rst_n,
     input logic mode_nco_restart,
     input logic mode_nco_divide,  // recompute the half-chip length
-    input logic mode_nco_coast,  // keep the rate terms of the last sample
+    input logic mode_nco_coast,  // keep the bin of the last sample
     input logic input_nco_valid,  // sample accepted outside IDLE
     input logic [CodeNcoWidth-1:0] hostif_nco_chip_rate,
     input logic signed [CodeOffsetWidth-1:0] acq_nco_bin,
@@ -65,13 +65,21 @@ module apd_codegen_nco
   end
 
   // RATE SUM
+  // Only the bin is held through a coast. The code loop drives its integrator
+  // share on the loop term while it coasts, without the proportional noise.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bin_q  <= '0;
+      bin_q <= '0;
+    end else if (input_nco_valid & ~mode_nco_coast) begin
+      bin_q <= acq_nco_bin;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       loop_q <= '0;
       aid_q  <= '0;
-    end else if (input_nco_valid & ~mode_nco_coast) begin
-      bin_q  <= acq_nco_bin;
+    end else if (input_nco_valid) begin
       loop_q <= dll_nco_loop;
       aid_q  <= dll_nco_aid;
     end

@@ -19,6 +19,7 @@ module apd_dll
   localparam int unsigned TimerWidth = $clog2(CommitDelay + 1);
 
   logic                         mode_off;
+  logic                         mode_coast;
   logic                         mode_track;
   logic                         mode_cut;
   logic                         hsym_end;
@@ -35,10 +36,12 @@ module apd_dll
 
   // MODE
   assign mode_off = supervisor_dll_ctrl.state < RxCodePullin;
+  assign mode_coast = supervisor_dll_ctrl.fast_reacq & (supervisor_dll_ctrl.state == RxPnVerify);
   assign mode_track = supervisor_dll_ctrl.state >= RxCarrierTrack;
   assign mode_cut = ~mode_off & ~mode_track;
   assign unused_ctrl = ^{supervisor_dll_ctrl.entry, supervisor_dll_ctrl.dttl_restart,
-                         supervisor_dll_ctrl.fast_reacq, symsync_dll_hsym.second};
+                         symsync_dll_hsym.second};
+
 
   // UPDATE TIMING
   // Every update commits a fixed number of cycles after its strobe, so the
@@ -101,6 +104,7 @@ module apd_dll
       .clk                        (clk),
       .rst_n                      (rst_n),
       .mode_filter_off            (mode_off),
+      .mode_filter_coast          (mode_coast),
       .mode_filter_track          (mode_track),
       .timer_filter_close         (start),
       .timer_filter_commit        (commit),

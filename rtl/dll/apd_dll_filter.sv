@@ -6,6 +6,7 @@ module apd_dll_filter
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              mode_filter_off,
+    input  logic                              mode_filter_coast,
     input  logic                              mode_filter_track,
     input  logic                              timer_filter_close,
     input  logic                              timer_filter_commit,
@@ -22,6 +23,8 @@ module apd_dll_filter
   localparam int unsigned HalfWidth = SumWidth / 2;
   localparam int unsigned MulStepWidth = 5;
   localparam int unsigned SeqWidth = 4;
+  localparam int unsigned HoldWidth = HoldShiftMax + 1;
+  localparam int unsigned HoldShiftWidth = $clog2(HoldShiftMax + 1);
   localparam logic signed [SumWidth-1:0] IntegMax = SumWidth'({1'b0, {(IntegWidth - 1) {1'b1}}});
   localparam logic signed [SumWidth-1:0] IntegMin = -SumWidth'({1'b1, {(IntegWidth - 1) {1'b0}}});
   localparam logic signed [ProductWidth-1:0] OutMax = ProductWidth'({
@@ -40,6 +43,11 @@ module apd_dll_filter
   logic signed [   DopplerWidth-1:0] reference_q;
   logic signed [    SmoothWidth-1:0] smooth_q;
   logic        [                7:0] settle_count_q;
+  logic        [      HoldWidth-1:0] hold_count_q;  // updates since the off mode
+  logic        [    LadderWidth-1:0] ladder_count_q;
+  logic                              narrow_q;
+  logic        [ GainShiftWidth-1:0] kp_gear_q;
+  logic        [ GainShiftWidth-1:0] ki_gear_q;
 
   // WORKING REGISTERS
   logic        [       SeqWidth-1:0] seq_q;
@@ -73,16 +81,69 @@ module apd_dll_filter
   logic signed [    SmoothWidth-1:0] smooth_mean;
   logic        [    SmoothWidth-1:0] smooth_magnitude;
   logic                              quiet;
+  logic        [   GainShiftWidth:0] hold_top;
+  logic        [   GainShiftWidth:0] hold_diff;
+  logic        [ HoldShiftWidth-1:0] hold_shift;
+  logic                              hold_done;
+  logic        [    LadderWidth-1:0] ladder_units;
+  logic        [      LadderWidth:0] ladder_mark;
+  logic        [      GearWidth-1:0] gear;
+  logic        [ GainShiftWidth+1:0] kp_floor;
+  logic        [ GainShiftWidth+1:0] ki_floor;
+  logic        [ GainShiftWidth-1:0] kp_gear;
+  logic        [ GainShiftWidth-1:0] ki_gear;
+  logic signed [       SumWidth-1:0] coast_integ;
+  logic signed [     IntegWidth-1:0] coast_integ_sat;
+  logic signed [CodeOffsetWidth-1:0] coast_loop;
   logic                              unused_cfg;
 
   assign unused_cfg = ^hostif_filter_cfg.corr_shift;
 
+  // GEAR HOLD
+  // Narrowing waits four slow-pole time constants of the pull-in loop, because
+  // the rate still held in the wide proportional term is lost when K1 drops.
+  assign hold_top = (GainShiftWidth + 1)'(hostif_filter_cfg.pull_kp_shift) + (GainShiftWidth + 1)'(HoldMargin);
+  assign hold_diff = hold_top - (GainShiftWidth + 1)'(hostif_filter_cfg.pull_ki_shift);
+  assign hold_shift = (hold_top <= (GainShiftWidth + 1)'(hostif_filter_cfg.pull_ki_shift)) ? '0
+                    : (hold_diff > (GainShiftWidth + 1)'(HoldShiftMax)) ? HoldShiftWidth'(HoldShiftMax)
+                    : HoldShiftWidth'(hold_diff);
+  assign hold_done = hold_count_q >= (HoldWidth'(1) << hold_shift);
+
+  // GEAR LADDER
+  // After the hold, track mode narrows one gear at a time, each gear halving K1
+  // at constant damping and lasting twice as long as the one before. A single
+  // step to the track gains would freeze the rate noise of the wide integrator
+  // into a loop eleven times slower.
+  assign ladder_units = ladder_count_q >> hold_shift;
+  assign ladder_mark = {1'b0, ladder_units} + (LadderWidth + 1)'(2);
+
+  always_comb begin
+    gear = '0;
+    for (int bit_index = 1; bit_index <= LadderWidth; bit_index++) begin
+      if (ladder_mark[bit_index]) gear = GearWidth'(bit_index);
+    end
+  end
+
+  assign kp_floor = (GainShiftWidth + 2)'(hostif_filter_cfg.track_kp_shift) + (GainShiftWidth + 2)'(gear);
+  assign ki_floor = (GainShiftWidth + 2)'(hostif_filter_cfg.track_ki_shift) +
+      ((GainShiftWidth + 2)'(gear) << 1);
+  assign kp_gear = ((GainShiftWidth + 2)'(hostif_filter_cfg.pull_kp_shift) > kp_floor) ?
+      hostif_filter_cfg.pull_kp_shift - GainShiftWidth'(gear) : hostif_filter_cfg.track_kp_shift;
+  assign ki_gear = ((GainShiftWidth + 2)'(hostif_filter_cfg.pull_ki_shift) > ki_floor) ?
+      hostif_filter_cfg.pull_ki_shift - (GainShiftWidth'(gear) << 1) : hostif_filter_cfg.track_ki_shift;
+
   // CLOSE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_q <= 1'b0;
+      track_q   <= 1'b0;
+      narrow_q  <= 1'b0;
+      kp_gear_q <= '0;
+      ki_gear_q <= '0;
     end else if (timer_filter_close) begin
-      track_q <= mode_filter_track;
+      track_q   <= mode_filter_track;
+      narrow_q  <= mode_filter_track & hold_done;
+      kp_gear_q <= (mode_filter_track & hold_done) ? kp_gear : hostif_filter_cfg.pull_kp_shift;
+      ki_gear_q <= (mode_filter_track & hold_done) ? ki_gear : hostif_filter_cfg.pull_ki_shift;
     end
   end
 
@@ -139,8 +200,8 @@ module apd_dll_filter
 
   // LOOP FILTER SEQUENCE
   assign fold = engaged_q & ~track_q;
-  assign kp_shift = track_q ? hostif_filter_cfg.track_kp_shift : hostif_filter_cfg.pull_kp_shift;
-  assign ki_shift = track_q ? hostif_filter_cfg.track_ki_shift : hostif_filter_cfg.pull_ki_shift;
+  assign kp_shift = kp_gear_q;
+  assign ki_shift = ki_gear_q;
   assign disc_wide = SumWidth'(disc_filter_value_q);
   assign low_sum = {1'b0, sum_q[HalfWidth-1:0]} + {1'b0, addend_q[HalfWidth-1:0]};
   assign high_sum  = sum_q[SumWidth-1:HalfWidth] + addend_q[SumWidth-1:HalfWidth] + HalfWidth'(carry_q);
@@ -209,6 +270,16 @@ module apd_dll_filter
 
   assign quiet = smooth_magnitude < SmoothWidth'(hostif_filter_cfg.settle_thresh);
 
+  // COAST LOAD
+  // The integrator takes the aiding term in, and the loop output is its share
+  // alone. The proportional term of the last update is left out, because with
+  // the pull gains it is tens of chip/s of noise that the NCO would hold for
+  // the whole coast.
+  assign coast_integ = SumWidth'(integ_q) + (SumWidth'(filter_codegen_aid_q) <<< IntegFracBits);
+  assign coast_integ_sat = (coast_integ > IntegMax) ? IntegWidth'(IntegMax)
+                         : (coast_integ < IntegMin) ? IntegWidth'(IntegMin) : IntegWidth'(coast_integ);
+  assign coast_loop = coast_integ_sat[IntegWidth-1-:CodeOffsetWidth];
+
   // COMMIT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,19 +288,26 @@ module apd_dll_filter
       reference_q            <= '0;
       smooth_q               <= '0;
       settle_count_q         <= '0;
+      hold_count_q           <= '0;
+      ladder_count_q         <= '0;
       filter_codegen_loop_q  <= '0;
       filter_codegen_aid_q   <= '0;
       filter_hostif_status_q <= '0;
     end else if (mode_filter_off) begin
-      integ_q                <= '0;
+      integ_q                <= mode_filter_coast ? coast_integ_sat : '0;
       engaged_q              <= 1'b0;
       reference_q            <= '0;
       smooth_q               <= '0;
       settle_count_q         <= '0;
-      filter_codegen_loop_q  <= '0;
+      hold_count_q           <= '0;
+      ladder_count_q         <= '0;
+      filter_codegen_loop_q  <= mode_filter_coast ? coast_loop : '0;
       filter_codegen_aid_q   <= '0;
       filter_hostif_status_q <= '0;
     end else if (timer_filter_commit) begin
+      hold_count_q <= hold_done ? hold_count_q : hold_count_q + 1'b1;
+      if (!track_q) ladder_count_q <= '0;
+      else if (narrow_q && !(&ladder_count_q)) ladder_count_q <= ladder_count_q + 1'b1;
       integ_q <= integ_next_q;
       filter_codegen_loop_q <= loop_next_q;
       smooth_q <= smooth_next_q;

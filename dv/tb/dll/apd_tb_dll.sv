@@ -28,6 +28,7 @@ module apd_tb_dll
     // SUPERVISOR AND CARRIER
     input  logic        [                3:0] ctrl_state,
     input  logic                              ctrl_entry,
+    input  logic                              ctrl_fast_reacq,
     input  logic signed [   DopplerWidth-1:0] doppler,
     // OUTPUTS
     output logic signed [CodeOffsetWidth-1:0] rate_loop,
@@ -45,34 +46,35 @@ module apd_tb_dll
 
   // INPUT BUNDLES
   always_comb begin
-    codegen_dll_replica           = '0;
-    codegen_dll_replica.valid     = rep_valid;
-    codegen_dll_replica.sample.re = rep_re;
-    codegen_dll_replica.sample.im = rep_im;
-    codegen_dll_replica.early     = rep_early;
-    codegen_dll_replica.prompt    = rep_prompt;
-    codegen_dll_replica.late      = rep_late;
-    codegen_dll_replica.step      = rep_step;
-    codegen_dll_replica.slewing   = rep_slewing;
-    codegen_dll_replica.phase     = rep_phase;
+    codegen_dll_replica            = '0;
+    codegen_dll_replica.valid      = rep_valid;
+    codegen_dll_replica.sample.re  = rep_re;
+    codegen_dll_replica.sample.im  = rep_im;
+    codegen_dll_replica.early      = rep_early;
+    codegen_dll_replica.prompt     = rep_prompt;
+    codegen_dll_replica.late       = rep_late;
+    codegen_dll_replica.step       = rep_step;
+    codegen_dll_replica.slewing    = rep_slewing;
+    codegen_dll_replica.phase      = rep_phase;
 
-    symsync_dll_hsym              = '0;
-    symsync_dll_hsym.valid        = hsym_valid;
-    symsync_dll_hsym.second       = hsym_second;
+    symsync_dll_hsym               = '0;
+    symsync_dll_hsym.valid         = hsym_valid;
+    symsync_dll_hsym.second        = hsym_second;
 
-    hostif_dll_cfg                = '0;
-    hostif_dll_cfg.pull_kp_shift  = cfg_pull_kp_shift;
-    hostif_dll_cfg.pull_ki_shift  = cfg_pull_ki_shift;
-    hostif_dll_cfg.track_kp_shift = cfg_track_kp_shift;
-    hostif_dll_cfg.track_ki_shift = cfg_track_ki_shift;
-    hostif_dll_cfg.settle_len     = cfg_settle_len;
-    hostif_dll_cfg.settle_thresh  = cfg_settle_thresh;
-    hostif_dll_cfg.aid_ratio      = cfg_aid_ratio;
-    hostif_dll_cfg.corr_shift     = cfg_corr_shift;
+    hostif_dll_cfg                 = '0;
+    hostif_dll_cfg.pull_kp_shift   = cfg_pull_kp_shift;
+    hostif_dll_cfg.pull_ki_shift   = cfg_pull_ki_shift;
+    hostif_dll_cfg.track_kp_shift  = cfg_track_kp_shift;
+    hostif_dll_cfg.track_ki_shift  = cfg_track_ki_shift;
+    hostif_dll_cfg.settle_len      = cfg_settle_len;
+    hostif_dll_cfg.settle_thresh   = cfg_settle_thresh;
+    hostif_dll_cfg.aid_ratio       = cfg_aid_ratio;
+    hostif_dll_cfg.corr_shift      = cfg_corr_shift;
 
-    supervisor_dll_ctrl           = '0;
-    supervisor_dll_ctrl.state     = rx_state_e'(ctrl_state);
-    supervisor_dll_ctrl.entry     = ctrl_entry;
+    supervisor_dll_ctrl            = '0;
+    supervisor_dll_ctrl.state      = rx_state_e'(ctrl_state);
+    supervisor_dll_ctrl.entry      = ctrl_entry;
+    supervisor_dll_ctrl.fast_reacq = ctrl_fast_reacq;
   end
 
   // UNIT

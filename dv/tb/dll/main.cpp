@@ -21,9 +21,10 @@ constexpr double kTwoTo48 = 281474976710656.0;
 struct StateStep {
   uint64_t cycle;
   int state;
+  bool fast;
 };
 
-// "state@cycle" pairs, for example "3@0 4@2000 7@60000"
+// "state@cycle" pairs, for example "3@0 4@2000 7@60000"; "3f@90000" marks a fast pass
 std::vector<StateStep> parse_schedule(const std::string &text) {
   std::vector<StateStep> steps;
   std::istringstream fields(text);
@@ -31,7 +32,9 @@ std::vector<StateStep> parse_schedule(const std::string &text) {
   while (fields >> item) {
     const auto at = item.find('@');
     if (at == std::string::npos) continue;
-    steps.push_back({std::stoull(item.substr(at + 1)), std::stoi(item.substr(0, at))});
+    const std::string state = item.substr(0, at);
+    const bool fast = !state.empty() && state.back() == 'f';
+    steps.push_back({std::stoull(item.substr(at + 1)), std::stoi(state), fast});
   }
   return steps;
 }
@@ -79,6 +82,7 @@ int main(int argc, char **argv) {
   const uint64_t slews = cases.unsigned_integer("slews", 0);
   const uint64_t reset_at = cases.unsigned_integer("reset_at", 0);  // reset in mid-run, 0 for none
   const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
+  const int64_t bin = cases.integer("bin", 0);  // code-rate bin, 2^-48 half-chip per sample
   const std::vector<StateStep> schedule = parse_schedule(cases.text("states", "3@0 4@1000"));
   RandomSource random(seed);
 
@@ -116,6 +120,11 @@ int main(int argc, char **argv) {
   for (uint64_t n = 0; n < slews; ++n) slew_times.push_back(random.range(2000, cycles - 2000));
 
   int state = kIdle;
+  bool fast = false;
+  uint64_t coast_cycles = 0, coast_exits = 0, rate_checks = 0;
+  bool coasted = false;
+  int64_t held_rate = 0, coast_share = 0;
+  int64_t last_integrator = 0, last_aid = 0;  // design status before the coast
   int32_t doppler = static_cast<int32_t>(doppler_start);
   bool hsym_second = false;
   int64_t hsym_at = -1;
@@ -141,16 +150,41 @@ int main(int argc, char **argv) {
     }
 
     // SUPERVISOR AND DOPPLER
-    for (const StateStep &step : schedule)
-      if (step.cycle == cycle) state = step.state;
+    for (const StateStep &step : schedule) {
+      if (step.cycle == cycle) {
+        if (fast && state == 3 && step.state == 4) ++coast_exits;
+        state = step.state;
+        fast = step.fast;
+      }
+    }
     bench->ctrl_state = state;
     bench->ctrl_entry = 0;
+    bench->ctrl_fast_reacq = fast;
 
     // BASEBAND INTO THE CODE GENERATOR
     code_in.idle = state == kIdle;
     code_in.valid = (cycle % 16) == slot_phase;
     code_in.loop = signed_bits_of(bench->rate_loop, 0, 36);
     code_in.aid = signed_bits_of(bench->rate_aid, 0, 36);
+    code_in.bin = bin;
+    code_in.coast = fast && state == 3;
+    const int64_t coast_rate = replica.status_rate_offset();
+    if (code_in.coast) {
+      if (!coasted) coast_share = bin + last_integrator + last_aid;
+      ++coast_cycles;
+      coasted = true;
+      held_rate = coast_rate;
+    } else if (coasted && code_in.valid) {
+      // The coast runs at the bin plus the integrator and aiding terms before it, and the
+      // first sample after it continues at that rate
+      const int64_t total = code_in.bin + code_in.loop + code_in.aid;
+      ++rate_checks;
+      board.check(held_rate == coast_share, "cycle %llu coast rate %lld, bin + integrator + aid %lld",
+                  (unsigned long long)cycle, (long long)held_rate, (long long)coast_share);
+      board.check(total == held_rate, "cycle %llu rate after the coast %lld, held %lld", (unsigned long long)cycle,
+                  (long long)total, (long long)held_rate);
+      coasted = false;
+    }
     if (code_in.valid) {
       doppler = static_cast<int32_t>(doppler_start + std::llround(doppler_rate * static_cast<double>(cycle)));
       const uint64_t sum = signal_acc + signal_rate;
@@ -183,6 +217,7 @@ int main(int argc, char **argv) {
     in.early = word.early;
     in.late = word.late;
     in.doppler = doppler;
+    in.fast_reacq = fast;
     if (word.valid) {
       half_symbol_phase += 1.0 / samples_per_half_symbol;
       if (half_symbol_phase >= 1.0) {
@@ -228,6 +263,10 @@ int main(int argc, char **argv) {
     if (loop != last_loop) ++loop_changes;
     last_loop = loop;
     if (aid != 0) ++aid_nonzero;
+    if (!(fast && state == 3)) {
+      last_integrator = integrator;
+      last_aid = aid;
+    }
     if (bench->settled) ++settled_cycles;
   }
 
@@ -238,6 +277,12 @@ int main(int argc, char **argv) {
               "aid %lld\n",
               (unsigned long long)loop_changes, (unsigned long long)aid_nonzero, (unsigned long long)settled_cycles,
               (long long)model.loop(), (long long)model.aid());
+  if (coast_exits) {
+    std::printf("fast passes %llu, coast cycles %llu, rate compared after %llu coasts\n",
+                (unsigned long long)coast_exits, (unsigned long long)coast_cycles, (unsigned long long)rate_checks);
+    if (rate_checks != coast_exits) finish_fail("%llu coasts ended, %llu rate checks", (unsigned long long)coast_exits,
+                                                (unsigned long long)rate_checks);
+  }
   if (reset_at) std::printf("reset in mid-run at cycle %llu, %llu cycles checked in reset\n",
                           (unsigned long long)reset_at, (unsigned long long)reset_checks);
   std::printf("checks %llu, mismatches %llu\n", (unsigned long long)board.compared(),

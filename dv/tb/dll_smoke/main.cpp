@@ -199,6 +199,9 @@ int main(int argc, char** argv) {
   const double track_at = args.number("track_at", -1.0);
   const double loss_at = args.number("loss_at", -1.0);
   const double off_at = args.number("off_at", -1.0);
+  const double fast_at = args.number("fast_at", -1.0);      // PN loss in track, fast pass with a coast
+  const double coast_time = args.number("coast", 0.002);    // PN_VERIFY of the fast pass, signal faded
+  const double retrack_at = args.number("retrack_at", -1.0);
   const double sweep_rate = args.number("sweep_rate", 20e3);
   const double verify_time = args.number("verify_time", 0.0025);
   const double word_noise_hz = args.number("word_noise", 0.0);
@@ -207,6 +210,7 @@ int main(int argc, char** argv) {
   const double rate_tol = args.number("rate_tol", 0.2);
   const int corr_shift = static_cast<int>(args.integer("corr_shift", 0));
   const bool trace = args.has("trace");
+  const double window = args.number("window", 0.0);  // prints the code error per window of this length
   const double residual_rate = args.number("bin_residual", -1.0);
   apd::Rng rng(static_cast<uint64_t>(args.integer("seed", 1)), "dll_smoke");
   apd::Rng word_rng(static_cast<uint64_t>(args.integer("seed", 1)), "dll_smoke_word");
@@ -259,6 +263,7 @@ int main(int argc, char** argv) {
   dut->tb_dll_doppler = 0;
   dut->tb_chain_bb = 0;
   dut->tb_chain_ctrl = kIdle << 3;
+  dut->tb_chain_coast = 0;
   dut->rst_n = 0;
   dut->clk = 0;
   dut->eval();
@@ -297,11 +302,25 @@ int main(int argc, char** argv) {
   double error_sum = 0.0;
   double error_square = 0.0;
   double error_peak = 0.0;
+  double error_magnitude_sum = 0.0;
+  double window_sum = 0.0, window_square = 0.0, window_magnitude = 0.0;
+  uint64_t window_count = 0;
+  double window_end = window;
   uint64_t error_count = 0;
   double rate_sum = 0.0;
   double true_rate_sum = 0.0;
   bool settled_seen = false;
   double worst_after_switch = 0.0;
+  bool fast = false;
+  bool fast_done = false;
+  bool coasting = false;
+  bool coast_seen = false;
+  int64_t coast_offset = 0;  // rate offset of the latest coast sample
+  int64_t coast_share = 0;   // bin + integrator + aid when the coast began
+  int64_t last_integrator = 0, last_aid = 0;
+  uint64_t coast_exits = 0, coast_share_failures = 0;
+  int64_t worst_coast_step = 0;
+  double coast_rate_chips = 0.0, coast_true_chips = 0.0;
 
   for (uint64_t cycle = 0; cycle < total_cycles; ++cycle) {
     if (watchdog.expired(cycle)) {
@@ -311,14 +330,20 @@ int main(int argc, char** argv) {
     const double time = cycle / kClock;
     const int slot = static_cast<int>(cycle % kSlot);
 
+    // Loop state that the next coast starts from
+    if (!coasting) {
+      last_integrator = sign_extend(field(dut->dll_tb_status, 0, 36), 36);
+      last_aid = sign_extend(dut->dll_tb_aid, 36);
+    }
+
     // RECEIVE STATE
     if (cycle == start_cycle) state = kPnVerify;
     if (cycle == start_cycle + 8 * kSlot) state = kCodePullin;
-    if (track_at >= 0 && time >= track_at - verify_time && state < kCarrierVerify && state >= kCodePullin &&
-        (loss_at < 0 || time < loss_at)) {
+    if (track_at >= 0 && !fast_done && time >= track_at - verify_time && state < kCarrierVerify &&
+        state >= kCodePullin && (loss_at < 0 || time < loss_at)) {
       state = kCarrierVerify;
     }
-    if (track_at >= 0 && time >= track_at && state < kCarrierTrack && (loss_at < 0 || time < loss_at)) {
+    if (track_at >= 0 && !fast_done && time >= track_at && state < kCarrierTrack && (loss_at < 0 || time < loss_at)) {
       state = kCarrierTrack;
     }
     if (loss_at >= 0 && time >= loss_at && state == kCarrierTrack) {
@@ -326,13 +351,30 @@ int main(int argc, char** argv) {
       word_at_loss = doppler_word;
     }
     if (off_at >= 0 && time >= off_at) state = kPnVerify;
-    dut->tb_chain_ctrl = static_cast<uint8_t>(state << 3);
+    if (fast_at >= 0 && !fast_done && time >= fast_at && state == kCarrierTrack) {
+      state = kPnVerify;
+      fast = true;
+    }
+    if (fast && state == kPnVerify && time >= fast_at + coast_time) {
+      state = kCodePullin;
+      fast_done = true;
+    }
+    if (fast && state == kCodePullin && retrack_at >= 0 && time >= retrack_at - verify_time) {
+      state = kCarrierVerify;
+    }
+    if (fast && state == kCarrierVerify && retrack_at >= 0 && time >= retrack_at) {
+      state = kCarrierTrack;
+      fast = false;
+    }
+    coasting = fast && state == kPnVerify;
+    dut->tb_chain_ctrl = static_cast<uint8_t>(state << 3 | (fast ? 1 : 0));
+    dut->tb_chain_coast = coasting;
 
     // CARRIER WORD
     const double true_doppler = doppler0 + doppler_rate * time;
     // The carrier loop is locked from CARRIER_VERIFY on, and its proportional term is modelled as
     // white noise that changes once per half-symbol.
-    if (state >= kCarrierVerify) {
+    if (state >= kCarrierVerify || coasting) {
       doppler_word = (true_doppler + word_noise) / kDopplerLsb;
     } else if (state == kCarrierSweep && loss_at >= 0) {
       doppler_word = word_at_loss + sweep_rate * (time - loss_at) / kDopplerLsb;
@@ -354,7 +396,7 @@ int main(int argc, char** argv) {
       const int64_t chip_index = static_cast<int64_t>(rx_position >> 49);
       const int chip = code[static_cast<size_t>(((chip_index % 1023) + 1023) % 1023)];
       const double theta = 2.0 * kPi * residual_hz * time + 0.7;
-      const double value = amplitude * (chip ? -1.0 : 1.0) * data_sign;
+      const double value = coasting ? 0.0 : amplitude * (chip ? -1.0 : 1.0) * data_sign;
       int re = static_cast<int>(std::lround(value * std::cos(theta) + kNoiseRms * rng.normal()));
       int im = static_cast<int>(std::lround(value * std::sin(theta) + kNoiseRms * rng.normal()));
       re = std::max(-2047, std::min(2047, re));
@@ -369,10 +411,27 @@ int main(int argc, char** argv) {
             error_sum += error;
             error_square += error * error;
             error_peak = std::max(error_peak, std::fabs(error));
+            error_magnitude_sum += std::fabs(error);
             ++error_count;
             const int64_t offset = bin_word + sign_extend(dut->dll_tb_loop, 36) + sign_extend(dut->dll_tb_aid, 36);
             rate_sum += offset * std::ldexp(1.0, -48) * kSampleRate / 2.0;
             true_rate_sum += chip_rate * true_doppler / kCarrier;
+          }
+          if (window > 0.0) {
+            window_sum += error;
+            window_square += error * error;
+            window_magnitude += std::fabs(error);
+            ++window_count;
+            if (time >= window_end) {
+              const double window_mean = window_sum / window_count;
+              report.note("window to %.3f s: mean %.4f chip, rms about the mean %.4f chip, prompt loss %.3f dB",
+                          window_end, window_mean,
+                          std::sqrt(std::max(0.0, window_square / window_count - window_mean * window_mean)),
+                          -20.0 * std::log10(1.0 - window_magnitude / window_count));
+              window_sum = window_square = window_magnitude = 0.0;
+              window_count = 0;
+              window_end += window;
+            }
           }
           if (trace && cycle % (kSlot * 20833) == 0) {
             std::printf("t %.4f state %d error %.4f loop %.3f aid %.3f true %.3f chip/s\n", time, state, error,
@@ -384,6 +443,9 @@ int main(int argc, char** argv) {
             worst_after_switch = std::max(worst_after_switch, std::fabs(error));
           }
           if (loss_at >= 0 && time > loss_at && time < loss_at + 0.01) {
+            worst_after_switch = std::max(worst_after_switch, std::fabs(error));
+          }
+          if (fast_done && time > fast_at + coast_time && time < fast_at + coast_time + 0.01) {
             worst_after_switch = std::max(worst_after_switch, std::fabs(error));
           }
         }
@@ -405,9 +467,22 @@ int main(int argc, char** argv) {
           shaped = std::max(-127, std::min(127, shaped));
           replica_expect.push_back({h, chip_at(h + 1), chip_at(h), chip_at(h - 1), shaped});
         }
-        int64_t increment =
-            chip_rate_word + bin_word + sign_extend(dut->dll_tb_loop, 36) + sign_extend(dut->dll_tb_aid, 36);
+        // The coast keeps the bin and runs on the loop's integrator share
+        const int64_t offset = bin_word + sign_extend(dut->dll_tb_loop, 36) + sign_extend(dut->dll_tb_aid, 36);
+        int64_t increment = chip_rate_word + offset;
         increment = std::max<int64_t>(0, std::min<int64_t>(increment, kNcoOne - 1));
+        if (coasting) {
+          if (!coast_seen) coast_share = bin_word + last_integrator + last_aid;
+          coast_seen = true;
+          coast_offset = offset;
+        } else if (coast_seen) {
+          worst_coast_step = std::max<int64_t>(worst_coast_step, std::llabs(offset - coast_offset));
+          if (coast_offset != coast_share) ++coast_share_failures;
+          coast_rate_chips = coast_offset * std::ldexp(1.0, -48) * kSampleRate / 2.0;
+          coast_true_chips = chip_rate * true_doppler / kCarrier;
+          ++coast_exits;
+          coast_seen = false;
+        }
         rep_position += increment;
         rx_position += static_cast<__int128>(std::llround(code_rate * kNcoOne));
       }
@@ -430,7 +505,7 @@ int main(int argc, char** argv) {
       dut->tb_dll_hsym = static_cast<uint8_t>(2 | (hsym_count & 1));
       if ((hsym_count & 1) == 0) data_sign = rng.bit() ? 1 : -1;
       else data_sign = -data_sign;
-      if (state >= kCodePullin) {
+      if (state >= kCodePullin && !coasting) {
         updates.push_back({cycle + kCommitLatency, model.close(corr_shift)});
         last_hsym_cycle = cycle;
       } else {
@@ -466,7 +541,7 @@ int main(int argc, char** argv) {
         }
         replica_expect.pop_front();
       }
-      if (state >= kCodePullin && !slewing) {
+      if (state >= kCodePullin && !slewing && !coasting) {
         model.sample(re, im, field(replica, 34, 1) != 0, field(replica, 32, 1) != 0, state < kCarrierTrack,
                      corr_shift);
       }
@@ -498,7 +573,7 @@ int main(int argc, char** argv) {
       ++timing_failures;
     }
     last_loop = loop;
-    if (state < kCodePullin && cycle > start_cycle + 2) {
+    if (state < kCodePullin && !coasting && cycle > start_cycle + 2) {
       CHECK(dut->dll_tb_loop == 0 && dut->dll_tb_aid == 0 && !dut->dll_tb_settled,
             "outputs zero below CODE_PULLIN at cycle %llu", static_cast<unsigned long long>(cycle));
     }
@@ -516,11 +591,24 @@ int main(int argc, char** argv) {
   CHECK(replica_checks > 10000, "replica samples compared: %llu", static_cast<unsigned long long>(replica_checks));
   CHECK(replica_failures == 0, "replica phase, chips and shaped value follow the rate words (%llu mismatches)",
         static_cast<unsigned long long>(replica_failures));
+  if (fast_at >= 0) {
+    report.note("fast passes %llu, largest code-rate step when the coast ended %lld (2^-48 half-chip per sample)",
+                static_cast<unsigned long long>(coast_exits), static_cast<long long>(worst_coast_step));
+    report.note("coast rate %.2f chip/s, true %.2f chip/s", coast_rate_chips, coast_true_chips);
+    CHECK(coast_exits == 1, "one coast ended (%llu)", static_cast<unsigned long long>(coast_exits));
+    CHECK(coast_share_failures == 0, "coast rate is the bin plus the integrator and aiding terms before it");
+    CHECK(worst_coast_step == 0, "code rate continuous when the coast ends (step %lld)",
+          static_cast<long long>(worst_coast_step));
+  }
   if (off_at < 0) {
     const double mean = error_count ? error_sum / error_count : 1.0;
     const double rms = error_count ? std::sqrt(error_square / error_count) : 1.0;
+    const double spread = std::sqrt(std::max(0.0, rms * rms - mean * mean));
+    const double prompt = error_count ? 1.0 - error_magnitude_sum / error_count : 0.0;
     report.note("code error over the last %.0f ms: mean %.4f chip, rms %.4f chip, peak %.4f chip", measure * 1e3,
                 mean, rms, error_peak);
+    report.note("rms about the mean %.4f chip, prompt loss of rectangular chips %.3f dB", spread,
+                -20.0 * std::log10(std::max(prompt, 1e-9)));
     CHECK(std::fabs(mean) < error_max / 2 && rms < error_max, "code error mean %.4f rms %.4f within %.3f chip",
           mean, rms, error_max);
     const double rate = error_count ? rate_sum / error_count : 0.0;
@@ -530,7 +618,7 @@ int main(int argc, char** argv) {
           "code Doppler %.3f chip/s within %.0f%% of %.3f chip/s", rate, rate_tol * 100, true_rate);
     CHECK(settled_seen, "settled flag raised");
   }
-  if (track_at >= 0 || loss_at >= 0) {
+  if (track_at >= 0 || loss_at >= 0 || fast_at >= 0) {
     report.note("largest code error within 10 ms of a switch: %.4f chip", worst_after_switch);
     CHECK(worst_after_switch < error_max, "code error after the aiding switches %.4f chip below %.3f",
           worst_after_switch, error_max);
