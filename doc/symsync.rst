@@ -246,11 +246,31 @@ zero in the middle of one block and pass it. A scan step or entry to
 CODE_PULLIN clears both results and restarts the block.
 
 Note that the test judges the mean over a block, while the loop wanders within
-it. At 48.7 dB-Hz the design-point loop wanders by about a sample rms with a
-correlation time of tens of milliseconds, so the timing at the moment settled
-rises can be several samples off even when the block means pass. Runs with
-blocks of 8192 and 32768 and with other gains, including a loop narrowed after
-settling, gave no more reliable flag at 48.7 dB-Hz (see Verification).
+it. At 48.7 dB-Hz the wander is set by the detector noise and the loop
+bandwidth:
+
+* The error word has a standard deviation of about 15,400 LSB per boundary
+  (from the status average in a settled run) against a slope of about 160 LSB
+  per sample, so one boundary measures the timing only to about 96 samples.
+* The design-point gains give a noise bandwidth of 5.9e-5 per update (25 Hz)
+  and a time constant of about 27 ms, which predicts 1.0 sample rms. A
+  behavioural model of the loop and the settle test gives 1.02 samples, and
+  runs of the unit 0.85 to 1.0.
+* A block passes with a mean offset of up to about 1.9 samples at *z* = 2.5,
+  so settled can rise while the timing is several samples off.
+
+With the noise removed the loop settles on the boundary from offsets of 0.3 and
+0.8, and no scan step occurs in the 48.7 dB-Hz runs, so neither a detector bias
+nor the scan adds to the wander. The 2^-32 NCO resolution is far below it.
+Blocks of 8192 and 32768, other fixed gains, and a loop narrowed fourfold after
+the first passing block gave no more reliable result. The narrowed loop has a
+time constant of about 100 ms, so it keeps the error of the moment it was
+narrowed, and in the offset 0 run the error after pull-in rose from 1.8 to 3.4
+samples. A detector with less noise per boundary is needed. The product
+``Re(D* M)`` of the difference D and a middle window M has, at 48.7 dB-Hz, 1.9
+times the efficiency (squared slope over variance) of the energy difference
+with M = B1 + B2, and 3.5 times with a middle window of a quarter of the window
+width (computed, not built).
 
 The status field ``timing_error`` is a separate running average,
 ``average += ((e << 8) - average) >>> 7``, kept for the host only.
@@ -339,6 +359,10 @@ a tie). No block is formed until four quarters have been counted.
   ``symsync_supervisor_resolved`` and keeps ``mid_parity``. The quarter
   history is cleared, so the next resolution rests on a whole block counted
   after the drop.
+* Resolved, the last two quarters alone (``ambig_len`` boundaries) also drop
+  the resolution, in the same way, when the other parity leads them by at
+  least ``floor(181 ambig_margin / 256)``. This check is made after every
+  quarter from the second quarter on.
 * A block that is not decisive changes nothing.
 
 The margin is set from the hard-decision error probability *p* of one
@@ -357,12 +381,25 @@ With constant data (idle fill) every boundary has a transition, both counts
 are equal and no block is decisive. The resolver therefore never resolves on
 idle fill, and a resolution made on random data survives it.
 
-After a half-symbol slip the first block counted wholly after it ends within
-five quarters, that is ``2.5 ambig_len`` half-symbols, and a mixed block can be
-decisive earlier. Up to ``1.25 ambig_len`` symbols are delivered with the wrong
-pairing before ``symsync_supervisor_resolved`` drops, against two blocks with
-disjoint blocks. The rate of false drops per decision is unchanged, and
-decisions come four times as often. Losing lock clears the quarter history.
+The half-block margin is the block margin divided by the square root of two
+(181/256). The spread of the count difference over half a block is smaller by
+the same factor, so a margin set to five deviations of the whole block is also
+five deviations of the half block. On idle fill a false drop per check is
+then as unlikely as with whole blocks, and with correctly paired random data it
+is far less likely, because the right parity leads by half the block lead. With
+the other pairing the lead is reversed, and at both design points it still
+exceeds the half-block margin: 15 against 11 at 60 dB-Hz and 86 against 74 at
+51.3 dB-Hz, where the half-block deviation is 15.
+
+After a half-symbol slip the first two quarters counted wholly after it end
+within three quarters, that is ``1.5 ambig_len`` half-symbols. When that
+half-block check is decisive, at most ``0.75 ambig_len`` symbols are delivered
+with the wrong pairing before ``symsync_supervisor_resolved`` drops. Otherwise
+the whole block after the slip ends within five quarters, and the bound is
+``1.25 ambig_len`` symbols. At 51.3 dB-Hz the half-block check is decisive with
+a probability of about 0.79, and at 48.7 dB-Hz (``ambig_len`` 2560, margin
+175, half-block margin 123 against a lead of 124) about one half. Losing lock
+clears the quarter history.
 Leaving SYMBOL_SYNC and DATA_VALID, or a DTTL restart, clears the resolution,
 and ``symsync_supervisor_resolved`` falls in the same cycle as the state
 leaves them.
@@ -541,40 +578,43 @@ Verification
 
 The unit testbench (``dv/tb/symsync_smoke``) drives ``apd_symsync`` with a
 prompt stream generated in C++. It holds Bi-phase-L data at a known boundary
-offset with AWGN at the stated C/N0 and a residual carrier before carrier
-lock, and it steps the receive state itself. Every expected value comes from
-the stimulus. Strobe error is the distance in samples from the end of a strobe
-sample to the nearest true boundary. The chain tests check that
-``timing_settled`` rises only while the mean error of the last 64 strobes is
-below 0.06 of a half-symbol (2.9 samples at 216 ksym/s), and that this mean
-stays below 0.09 while it is asserted. The mean error after pull-in and in
-DATA_VALID must be below 0.03 of a half-symbol (1.45 samples). The sign check
-allows three times the coherent BPSK error count plus four standard
-deviations. The 48.7 dB-Hz runs use the design-point settings with no
-override, the 60 dB-Hz runs the strong-signal column, and the 51.3 dB-Hz runs
-that column. All figures are from ``make test`` (``dv/tb/symsync_smoke``).
+offset with AWGN at the stated C/N0 and a residual carrier before carrier lock,
+and it steps the receive state itself. Every expected value comes from the
+stimulus. Strobe error is the distance in samples from the end of a strobe
+sample to the nearest true boundary, where sample *n* covers the stimulus time
+from *n* to *n* + 1. The ideal strobe sample holds the boundary in its later
+half, or the next sample holds it in its earlier half, so the strobe error is
+the timing error plus a sampling error within half a sample. The chain tests
+check that ``timing_settled`` rises only while the mean error of the last 64
+strobes is below 0.06 of a half-symbol (2.9 samples at 216 ksym/s), and that
+this mean stays below 0.09 while it is asserted. The mean error after pull-in
+and in DATA_VALID must be below 0.03 of a half-symbol (1.45 samples). The sign
+check allows three times the coherent BPSK error count plus four standard
+deviations. The 48.7 dB-Hz runs use the design-point settings with no override,
+the 60 dB-Hz runs the strong-signal column, and the 51.3 dB-Hz runs that column.
+All figures are from ``make test`` (``dv/tb/symsync_smoke``).
 
 ========================== ================================ ========= ======= ======= ======= ======= =========
 Test                       Case                             Settled   Error   Error   Lock,   Error   Sign
                                                             (hsym)    at rise after   resolve data    errors
                                                                       (samp.) pull-in (hsym)  (samp.) /2000
 ========================== ================================ ========= ======= ======= ======= ======= =========
-chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3604 0.3-2.1 0.4-1.3 194-225 0.4-0.7 1-7
-chain_doppler_60k          +60 kHz before carrier lock      1811      1.87    0.43    206     0.60    10
-chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.63    1.45    183     1.26    0
-chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.62    1.32    181     2.01    0
-chain_51dbhz               51.3 dB-Hz, offset 0.3           24596     0.60    0.31    2111    0.38    317
-chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.77    1.02    2136    0.77    318
-chain_48dbhz_offset_000    48.7 dB-Hz, offset 0 (xfail)     32788     0.77    2.32    5377    1.71    464
-chain_48dbhz_offset_125    48.7 dB-Hz, offset 1/8           32788     0.80    1.22    5333    0.41    448
-chain_48dbhz_offset_250    48.7 dB-Hz, offset 1/4           32788     0.66    0.67    6942    0.26    447
-chain_48dbhz_offset_375    48.7 dB-Hz, offset 3/8 (xfail)   65556     0.27    1.82    5560    1.54    435
-chain_48dbhz_offset_500    48.7 dB-Hz, offset 1/2           81940     0.40    0.69    6618    0.30    459
-chain_48dbhz_offset_625    48.7 dB-Hz, offset 5/8           81940     1.98    0.29    5902    0.34    450
-chain_48dbhz_offset_750    48.7 dB-Hz, offset 3/4 (xfail)   49172     4.62    1.28    5918    0.57    439
-chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8 (xfail)   32788     0.66    2.48    6011    1.56    459
-chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     1.48    0.50    5606    0.70    463
-chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           49172     0.32    0.33    5452    0.34    428
+chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3604 0.3-1.6 0.3-0.9 195-225 0.3-0.4 1-7
+chain_doppler_60k          +60 kHz before carrier lock      1811      1.37    0.90    206     0.41    10
+chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.76    1.38    183     1.20    0
+chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.30    0.94    181     1.94    0
+chain_51dbhz               51.3 dB-Hz, offset 0.3           24596     1.10    0.33    2111    0.43    317
+chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.27    0.52    2136    0.33    318
+chain_48dbhz_offset_000    48.7 dB-Hz, offset 0 (xfail)     32788     0.32    1.82    5377    1.21    464
+chain_48dbhz_offset_125    48.7 dB-Hz, offset 1/8 (xfail)   32788     0.34    1.72    5333    0.27    448
+chain_48dbhz_offset_250    48.7 dB-Hz, offset 1/4           32788     1.16    1.17    6942    0.49    447
+chain_48dbhz_offset_375    48.7 dB-Hz, offset 3/8           65556     0.42    1.32    5560    1.04    435
+chain_48dbhz_offset_500    48.7 dB-Hz, offset 1/2           81940     0.27    1.19    6618    0.57    459
+chain_48dbhz_offset_625    48.7 dB-Hz, offset 5/8           81940     2.48    0.39    5902    0.32    450
+chain_48dbhz_offset_750    48.7 dB-Hz, offset 3/4 (xfail)   49172     4.12    1.78    5918    1.07    439
+chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8 (xfail)   32788     0.27    1.98    6011    1.06    459
+chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     1.98    0.91    5606    0.34    463
+chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           49172     0.31    0.33    5452    0.69    428
 ========================== ================================ ========= ======= ======= ======= ======= =========
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
@@ -582,33 +622,86 @@ and 347 samples), so their limits are larger. Ideal coherent BPSK gives about
 264 sign errors in 2000 symbols at 51.3 dB-Hz and 407 at 48.7 dB-Hz.
 
 At 48.7 dB-Hz six of the ten runs pass every check, and the DTTL locks and
-resolves the ambiguity in all ten. Four are known issues. In
+resolves the ambiguity in all ten. Four are known issues, and all four come from
+the wander of the noncoherent loop at this C/N0 (see Settling). In
 ``chain_48dbhz_offset_750`` the settle test passes two blocks while the last 64
-strobes are 4.6 samples off. In the other three the noncoherent loop is about
-2 samples off at the end of pull-in, over the 1.45-sample limit, and the DTTL
-has not removed the rest when the DATA_VALID measurement starts. The cause is
-the slow wander of the noncoherent loop at this C/N0, which the block test
-cannot see (see Settling). ``chain_48dbhz_offset_400``, the earlier known
-issue, now passes. It settled after 33,811 half-symbols in its earlier run and
-after 49,172 now, with the design-point settings in both. The earlier run also
-had false scan steps after settling, which no longer occur at 216 ksym/s. We
-have not traced which change moved its settle time.
+strobes are 4.1 samples off. In the other three the noncoherent loop is 1.7 to
+2.0 samples off at the end of pull-in, over the 1.45-sample limit. The DTTL
+brings every run within the limit in DATA_VALID.
+
+The strobe error was earlier taken from the middle of the strobe sample. That
+reference is half a sample early, so the figures of this table differ from
+those of earlier runs by up to half a sample in either direction, with the
+design unchanged. ``chain_48dbhz_offset_375`` passes with the corrected
+reference, and ``chain_48dbhz_offset_125`` fails with it (1.72 samples after
+pull-in, where the early reference gave 1.22).
 
 ========================== ======================================================================
 Test                       Result
 ========================== ======================================================================
 idle_fill                  no resolution over 40 blocks of idle fill, resolved 82 half-symbols
                            after random data starts, resolution and signs held through idle fill
-slip_and_restart           a half-symbol slip drops the resolution after 112 half-symbols (the
-                           bound is 2.5 ``ambig_len`` = 160), it returns with the right parity
+slip_and_restart           a half-symbol slip drops the resolution after 80 half-symbols (the
+                           bound is 1.5 ``ambig_len`` + 4 = 100), it returns with the right parity
                            128 half-symbols later, and a DTTL restart clears lock and resolution
+slip_51dbhz                as slip_and_restart at 51.3 dB-Hz with its column, dropped after 1136
+                           half-symbols (bound 1540), resolved again 2048 later, 67 sign errors
+                           in 1000 symbols after it, lock and resolution 2110 after a restart
 reset_in_data              outputs quiet during reset in DATA_VALID, lock and correct symbols after
-no_transition              asserted 512 half-symbols into CODE_PULLIN on a carrier without data, held in
+no_transition              asserted 510 half-symbols into CODE_PULLIN on a carrier without data, held in
                            CARRIER_SWEEP, cleared below CODE_PULLIN
 signal_loss                signal removed in DATA_VALID, lock drops after 254 half-symbols (the bound
                            is 4 x 2^lock_shift = 1024), stays low for 96% of the next 1024, and
                            returns 83 half-symbols after the signal does
 ========================== ======================================================================
+
+Without the half-block check the two slip runs drop the resolution after 112
+and 1648 half-symbols, which fails both bounds.
+
+Symbol errors at 51.3 dB-Hz
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ser_51dbhz`` runs the register reset values at 51.3 dB-Hz with the carrier
+removed exactly. After pull-in and resolution it lets 1,000 symbols pass in
+DATA_VALID and then counts 60,000. The hard decision is the sign bit of the
+soft symbol. An ideal receiver in the testbench integrates the same samples
+over the true half-symbols, shares a straddling sample by its fractions, and
+decides on the difference of the halves. We take the loss against it from the
+two error rates and its 95 % interval from the symbols that only one of the two
+decided wrongly, which gives a standard deviation of about 0.02 dB over 60,000
+symbols. The rms timing error is the rms strobe error less the 1/12 sample² of
+sampling. The test fails above 1 % of a symbol rms timing error or 0.1 dB of
+loss.
+
+The other rows are runs of the testbench with ``+test=ser`` and the overrides
+shown (plusargs ``+symbols``, ``+seed``, ``+phase_jitter`` in degrees,
+``+amplitude``, ``+dttl_kp`` and ``+dttl_ki``). The phase jitter is a first-order low-pass process of 500 Hz bandwidth on the carrier
+phase, which the ideal receiver sees as well. The chain scale is a prompt of
+233 signal and 2047 noise rms per sample, as the chain delivers it at
+51.3 dB-Hz, against 2048 and 18,000 otherwise.
+
+====================================== ============ ========= ========= ==========================
+Run                                    Timing error Design    Ideal     Loss against the ideal
+                                       rms (samp.)  errors    errors    receiver, dB (95 %)
+====================================== ============ ========= ========= ==========================
+``ser_51dbhz``                         0.32         8106      8024      0.050 (0.010 to 0.090)
+``ser_51dbhz``, phase jitter 6° rms    0.30         8344      8284      0.036 (-0.004 to 0.076)
+20,000 symbols, seed 91                0.38         2710      2702      0.015 (-0.059 to 0.088)
+20,000, seed 91, phase jitter 15° rms  0.39         2976      2905      0.128 (0.053 to 0.202)
+20,000, seed 91, chain scale           0.48         2743      2684      0.107 (0.029 to 0.185)
+20,000, seed 91, DTTL shifts 6 and 19  0.62         2781      2714      0.121 (0.042 to 0.201)
+20,000, seed 91, DTTL shifts 4 and 15  1.27         2881      2726      0.280 (0.184 to 0.376)
+====================================== ============ ========= ========= ==========================
+
+Symbol timing therefore costs about 0.05 dB at 51.3 dB-Hz with the reset
+values, which is about what the integer-sample windows and 0.3 to 0.5 % of a
+symbol of rms timing error give together. With 6° rms of phase jitter the loss
+is unchanged. The 20,000-symbol runs with 15° of jitter and at the chain scale
+lose 0.13 and 0.11 dB. Each is a single run within about two standard
+deviations of 0.05 dB, and we have not repeated them. At the testbench scale
+without jitter both receivers lose a further 0.06 to 0.12 dB against coherent
+BPSK, because the 16-bit prompt clips the testbench noise at 1.8 standard
+deviations.
 
 The bound checker ``apd_symsync_checker`` asserts the strobe spacing in every
 state, between ``2^32 / (1.25 hsym_rate)`` samples and

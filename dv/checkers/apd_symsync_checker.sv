@@ -146,6 +146,23 @@ module apd_symsync_checker
   c_no_transition :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(symsync_supervisor_no_transition));
 
+  c_timing_settled :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(symsync_supervisor_timing_settled));
+
+  c_symbol_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(symsync_supervisor_lock));
+
+  c_symbol_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(symsync_supervisor_lock));
+
+  c_dttl_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) supervisor_symsync_ctrl.dttl_restart);
+
+  c_resolution_lost_in_data_valid :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      symsync_supervisor_resolved
+  ) && (supervisor_symsync_ctrl.state == RxDataValid));
+
 endmodule
 
 bind apd_symsync apd_symsync_checker u_apd_symsync_checker (

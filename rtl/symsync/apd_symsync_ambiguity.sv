@@ -112,6 +112,12 @@ module apd_symsync_ambiguity
   logic        [  AmbigCountWidth:0] lead_magnitude;
   logic                              decisive;
   logic                              winner;
+  logic signed [AmbigCountWidth+1:0] half_lead;
+  logic        [  AmbigCountWidth:0] half_lead_magnitude;
+  logic        [  AmbigCountWidth:0] half_margin;
+  logic                              half_end;
+  logic                              half_against;
+  logic                              drop;
   logic                              resolved_q;
   logic                              mid_parity_q;
   logic        [AmbigCountWidth-1:0] count_even_q;
@@ -123,9 +129,24 @@ module apd_symsync_ambiguity
   assign decisive = lead_magnitude >= (AmbigCountWidth + 1)'(ambig_margin);
   assign winner = lead[AmbigCountWidth+1];
 
+  // HALF-BLOCK DROP
+  // The last two quarters alone may also drop a resolution, against the margin
+  // divided by sqrt(2) (181/256). Their count spread is smaller by the same
+  // factor, so a false drop stays as unlikely as with a whole block, while a
+  // slip is seen after three quarters instead of five.
+  assign half_lead = (AmbigCountWidth + 2)'(even_next) + (AmbigCountWidth + 2)'(even_part_q[0]) -
+      (AmbigCountWidth + 2)'(odd_next) - (AmbigCountWidth + 2)'(odd_part_q[0]);
+  assign half_lead_magnitude = half_lead[AmbigCountWidth+1] ? (AmbigCountWidth + 1)'(-half_lead) :
+      (AmbigCountWidth + 1)'(half_lead);
+  assign half_margin = (AmbigCountWidth + 1)'(({8'd0, ambig_margin} * 16'd181) >> 8);
+  assign half_end = quarter_end && (filled_q >= 3'd1);
+  assign half_against = half_end && (half_lead_magnitude >= half_margin) &&
+      (half_lead[AmbigCountWidth+1] != mid_parity_q);
+
   // A drop clears the history so that the next resolution rests on a whole
   // block taken after it.
-  assign history_clear = block_end && decisive && resolved_q && (winner != mid_parity_q);
+  assign drop = resolved_q && ((block_end && decisive && (winner != mid_parity_q)) || half_against);
+  assign history_clear = drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,13 +154,11 @@ module apd_symsync_ambiguity
       mid_parity_q <= 1'b0;
     end else if (restart || !active) begin
       resolved_q <= 1'b0;
-    end else if (block_end && decisive) begin
-      if (!resolved_q) begin
-        resolved_q   <= 1'b1;
-        mid_parity_q <= winner;
-      end else if (winner != mid_parity_q) begin
-        resolved_q <= 1'b0;
-      end
+    end else if (drop) begin
+      resolved_q <= 1'b0;
+    end else if (block_end && decisive && !resolved_q) begin
+      resolved_q   <= 1'b1;
+      mid_parity_q <= winner;
     end
   end
 

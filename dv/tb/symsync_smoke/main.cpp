@@ -115,6 +115,7 @@ class Stimulus {
         start_(offset_fraction * half_length_),
         rng_(seed) {
     double snr = std::pow(10.0, cn0_dbhz / 10.0) / kSampleRate;
+    amplitude_ = arg_double("amplitude", amplitude_);
     noise_sigma_ = cn0_dbhz > 0 ? amplitude_ / std::sqrt(2.0 * snr) : 0.0;
   }
 
@@ -157,7 +158,11 @@ class Stimulus {
       double fraction = boundary(j1) - n;
       value = fraction * level(j0) + (1.0 - fraction) * level(j1);
     }
-    double angle = 2.0 * M_PI * doppler_ * n / kSampleRate + phase_;
+    if (jitter_rms_ > 0) {
+      std::normal_distribution<double> step(0.0, jitter_rms_ * std::sqrt(1.0 - jitter_pole_ * jitter_pole_));
+      jitter_ = jitter_pole_ * jitter_ + step(rng_);
+    }
+    double angle = 2.0 * M_PI * doppler_ * n / kSampleRate + phase_ + jitter_;
     std::normal_distribution<double> gauss(0.0, noise_sigma_);
     double x = amplitude_ * value * std::cos(angle) + gauss(rng_);
     double y = amplitude_ * value * std::sin(angle) + gauss(rng_);
@@ -173,6 +178,11 @@ class Stimulus {
   // Moves every later boundary by a number of half-symbols (a half-symbol slip).
   void slip(double halves) { start_ += halves * half_length_; }
   void set_amplitude(double amplitude) { amplitude_ = amplitude; }
+  // First-order low-pass phase noise, as left by a carrier loop of the given bandwidth
+  void set_phase_jitter(double rms_radians, double bandwidth) {
+    jitter_rms_ = rms_radians;
+    jitter_pole_ = std::exp(-2.0 * M_PI * bandwidth / kSampleRate);
+  }
   void set_carrier(double doppler, double phase) {
     doppler_ = doppler;
     phase_ = phase;
@@ -192,6 +202,7 @@ class Stimulus {
   double noise_sigma_ = 0.0;
   double doppler_ = 0.0;
   double phase_ = 0.0;
+  double jitter_ = 0.0, jitter_rms_ = 0.0, jitter_pole_ = 0.0;
   std::string mode_ = "random";
   std::vector<int> bits_;
   std::mt19937 rng_;
@@ -297,6 +308,7 @@ class Bench {
     uint64_t word = (1ull << 32) | (static_cast<uint64_t>(static_cast<uint16_t>(re)) << 16) |
                     static_cast<uint16_t>(im);
     dut_->carrier_symsync_prompt = word;
+    if (ideal_) ideal_sample(re);
     tick();
     dut_->carrier_symsync_prompt = 0;
     for (int c = 1; c < kSlotCycles; ++c) {
@@ -319,9 +331,12 @@ class Bench {
     }
   }
 
-  // Strobe on sample n. The nearest true boundary gives its alignment and kind.
+  // Sample n covers stimulus time [n, n + 1). The ideal strobe is the sample
+  // that holds the boundary in its later half or the next sample's earlier
+  // half, so the error from the end of the strobe sample is within half a
+  // sample of the timing error and has the same mean.
   void strobe(long n, bool second) {
-    double end = n + 0.5;
+    double end = n + 1.0;
     long index = std::lround((end - stimulus_->boundary(0)) / stimulus_->half_length());
     double error = end - stimulus_->boundary(index);
     ++strobes_;
@@ -330,6 +345,8 @@ class Bench {
     if (recent_.size() > 64) recent_.pop_front();
     if (measure_) {
       error_sum_ += std::fabs(error);
+      error_signed_sum_ += error;
+      error_square_sum_ += error * error;
       error_max_ = std::max(error_max_, std::fabs(error));
       ++error_count_;
     }
@@ -358,6 +375,35 @@ class Bench {
     int sign = value > 0 ? 1 : (value < 0 ? -1 : 0);
     if (sign != expected) ++symbol_errors_;
     magnitude_sum_ += std::abs(value);
+
+    // Hard decision from the sign bit, against the ideal receiver on the same samples
+    if (ideal_) {
+      bool hard_wrong = (value >= 0) != (expected > 0);
+      double difference = half_sums_[2 * symbol] - half_sums_[2 * symbol + 1];
+      bool ideal_wrong = (difference >= 0) != (expected > 0);
+      ++paired_symbols_;
+      hard_errors_ += hard_wrong;
+      ideal_errors_ += ideal_wrong;
+      only_design_wrong_ += hard_wrong && !ideal_wrong;
+      only_ideal_wrong_ += ideal_wrong && !hard_wrong;
+    }
+  }
+
+  // IDEAL RECEIVER
+  // Matched filter on the true half-symbols. A sample that straddles a
+  // boundary is shared by the fraction of it on each side.
+  void ideal_sample(int16_t re) {
+    long first = stimulus_->half_index(sample_);
+    long last = stimulus_->half_index(sample_ + 1.0 - 1e-9);
+    if (first == last) {
+      half_sums_[first] += re;
+    } else {
+      double fraction = stimulus_->boundary(last) - sample_;
+      half_sums_[first] += fraction * re;
+      half_sums_[last] += (1.0 - fraction) * re;
+    }
+    while (!half_sums_.empty() && half_sums_.begin()->first < first - 64)
+      half_sums_.erase(half_sums_.begin());
   }
 
   // Prints the status fields when +trace=1 is given.
@@ -399,6 +445,8 @@ class Bench {
 
   void reset_measure() {
     error_sum_ = 0;
+    error_signed_sum_ = 0;
+    error_square_sum_ = 0;
     error_max_ = 0;
     error_count_ = 0;
   }
@@ -413,6 +461,11 @@ class Bench {
   bool hsym_late_ = false;
   bool measure_ = false;
   double error_sum_ = 0, error_max_ = 0, last_error_ = 0;
+  double error_signed_sum_ = 0, error_square_sum_ = 0;
+  bool ideal_ = false;
+  std::map<long, double> half_sums_;
+  long paired_symbols_ = 0, hard_errors_ = 0, ideal_errors_ = 0;
+  long only_design_wrong_ = 0, only_ideal_wrong_ = 0;
   long error_count_ = 0;
   bool check_second_ = false;
   long second_checked_ = 0, second_wrong_ = 0;
@@ -528,6 +581,103 @@ void test_chain(double symbol_rate, double offset, double cn0, double doppler, u
   check(!bench.hsym_late_, "hsym within 3 cycles of the prompt", bench.hsym_late_);
 }
 
+// Es/N0 in dB at which coherent BPSK has the given symbol error rate.
+double bpsk_es_n0_db(double rate) {
+  double low = -30.0, high = 20.0;
+  for (int i = 0; i < 60; ++i) {
+    double middle = 0.5 * (low + high);
+    if (0.5 * std::erfc(std::sqrt(std::pow(10.0, middle / 10.0))) > rate) {
+      low = middle;
+    } else {
+      high = middle;
+    }
+  }
+  return 0.5 * (low + high);
+}
+
+// Hard decisions in DATA_VALID with the carrier removed exactly, against
+// coherent BPSK and against an ideal receiver on the same samples.
+void test_ser(double offset, double cn0, uint32_t seed, const Config& config) {
+  const double symbol_rate = 216e3;
+  Stimulus stimulus(symbol_rate, offset, cn0, seed);
+  stimulus.set_phase_jitter(arg_double("phase_jitter", 0.0) * M_PI / 180.0, 500.0);
+  Bench bench(&stimulus, config, 320000000ull);
+  bench.ideal_ = true;
+  bench.run_halves(20);
+
+  // PULL-IN AND DTTL
+  bench.enter(kCodePullin);
+  long limit = static_cast<long>(arg_double("pullin", 130000) * stimulus.half_length());
+  while (!bench.settled() && bench.sample() < limit) bench.slot();
+  check(bench.settled(), "timing_settled in CODE_PULLIN (half-symbols)",
+        bench.sample() / stimulus.half_length());
+  bench.enter(kCarrierTrack);
+  bench.run_halves(600);
+  bench.enter(kSymbolSync);
+  long start = bench.sample();
+  limit = start + static_cast<long>(arg_double("dttl_wait", 16000) * stimulus.half_length());
+  while (bench.sample() < limit && !(bench.lock() && bench.resolved())) bench.slot();
+  check(bench.lock() && bench.resolved(), "DTTL lock and resolution (half-symbols)",
+        (bench.sample() - start) / stimulus.half_length());
+  bench.enter(kDataValid);
+  bench.run_halves(2.0 * arg_double("settle_symbols", 1000));
+
+  // COUNT
+  bench.check_second_ = true;
+  bench.measure_ = true;
+  bench.reset_measure();
+  bench.paired_symbols_ = bench.hard_errors_ = bench.ideal_errors_ = 0;
+  bench.only_design_wrong_ = bench.only_ideal_wrong_ = 0;
+  long symbols = static_cast<long>(arg_double("symbols", 20000));
+  while (bench.paired_symbols_ < symbols) bench.slot();
+
+  // TIMING
+  double count = std::max(1L, bench.error_count_);
+  double mean = bench.error_signed_sum_ / count;
+  double mean_square = bench.error_square_sum_ / count;
+  double samples_per_symbol = 2.0 * stimulus.half_length();
+  double timing_rms = std::sqrt(std::max(0.0, mean_square - 1.0 / 12.0));
+  std::printf("     strobe error mean %.3f, rms %.3f samples\n", mean, std::sqrt(mean_square));
+  std::printf("     timing error rms %.3f samples, %.2f %% of a symbol (sampling removed)\n",
+              timing_rms, 100.0 * timing_rms / samples_per_symbol);
+  check(timing_rms < arg_double("max_timing_rms", 0.01) * samples_per_symbol,
+        "rms timing error in DATA_VALID (samples)", timing_rms);
+
+  // SYMBOL ERRORS
+  double n = static_cast<double>(bench.paired_symbols_);
+  double es_n0 = cn0 - 10.0 * std::log10(symbol_rate);
+  double theory = 0.5 * std::erfc(std::sqrt(std::pow(10.0, es_n0 / 10.0)));
+  double rate = bench.hard_errors_ / n;
+  double ideal_rate = bench.ideal_errors_ / n;
+  std::printf("     design %ld errors (SER %.4f, loss %.2f dB), ideal receiver %ld (SER %.4f, "
+              "loss %.2f dB), coherent BPSK SER %.4f\n",
+              bench.hard_errors_, rate, es_n0 - bpsk_es_n0_db(rate), bench.ideal_errors_,
+              ideal_rate, es_n0 - bpsk_es_n0_db(ideal_rate), theory);
+  // The ideal receiver must agree with theory, or the stimulus is wrong
+  double spread = std::sqrt(theory * (1.0 - theory) * n);
+  check(std::fabs(bench.ideal_errors_ - theory * n) < 3.5 * spread,
+        "ideal receiver errors against coherent BPSK", bench.ideal_errors_);
+  // Paired against the ideal receiver, only discordant symbols add variance
+  long difference = bench.only_design_wrong_ - bench.only_ideal_wrong_;
+  double discordant = 1.96 * std::sqrt(static_cast<double>(bench.only_design_wrong_ +
+                                                           bench.only_ideal_wrong_));
+  double reference = bpsk_es_n0_db(ideal_rate);
+  double loss = reference - bpsk_es_n0_db(rate);
+  double loss_low = reference - bpsk_es_n0_db(ideal_rate + (difference - discordant) / n);
+  double loss_high = reference - bpsk_es_n0_db(ideal_rate + (difference + discordant) / n);
+  std::printf("     discordant symbols: %ld only the design wrong, %ld only the ideal wrong\n",
+              bench.only_design_wrong_, bench.only_ideal_wrong_);
+  std::printf("     loss against the ideal receiver %.3f dB (95 %% interval %.3f to %.3f)\n", loss,
+              loss_low, loss_high);
+  check(loss <= arg_double("max_loss", 0.1), "loss against the ideal receiver (dB)", loss);
+  check(bench.second_wrong_ == 0, "second marks the end of every symbol (wrong)",
+        bench.second_wrong_);
+  check(bench.resolved(), "still resolved", bench.resolved());
+  check(bench.symbol_gaps_ == 0 && bench.symbol_unexpected_ == 0,
+        "one soft symbol per symbol (gaps + extras)",
+        bench.symbol_gaps_ + bench.symbol_unexpected_);
+}
+
 // Idle fill must not resolve, random data then resolves, and idle fill keeps it.
 void test_idle(const Config& config, double cn0, uint32_t seed) {
   Stimulus stimulus(216e3, 0.3, cn0, seed);
@@ -578,11 +728,11 @@ void test_idle(const Config& config, double cn0, uint32_t seed) {
 // Brings a bench from CODE_PULLIN to a resolved SYMBOL_SYNC, or returns false on a time-out.
 bool acquire(Bench& bench, Stimulus& stimulus) {
   bench.enter(kCodePullin);
-  bench.run_halves(3000);
+  bench.run_halves(arg_double("pullin", 3000));
   bench.enter(kCarrierTrack);
   bench.run_halves(600);
   bench.enter(kSymbolSync);
-  long limit = bench.sample() + static_cast<long>(3000 * stimulus.half_length());
+  long limit = bench.sample() + static_cast<long>(arg_double("dttl_wait", 3000) * stimulus.half_length());
   while (bench.sample() < limit && !(bench.lock() && bench.resolved())) bench.slot();
   return bench.lock() && bench.resolved();
 }
@@ -595,17 +745,18 @@ void test_slip(const Config& config, double cn0, uint32_t seed) {
   check(acquire(bench, stimulus), "acquired before the slip", 1);
   bench.enter(kDataValid);
   bench.run_halves(400);
+  double slip_window = std::max(8 * 128, 4 * config.ambig_len);
   stimulus.slip(1.0);
   long start = bench.sample();
-  long limit = start + static_cast<long>(8 * 128 * stimulus.half_length());
+  long limit = start + static_cast<long>(slip_window * stimulus.half_length());
   while (bench.resolved() && bench.sample() < limit) bench.slot();
-  // The first whole window after the slip ends within five quarter blocks.
+  // The first two quarters counted wholly after the slip end within three quarters.
   double drop_halves = (bench.sample() - start) / stimulus.half_length();
-  check(!bench.resolved() && drop_halves <= 2.5 * config.ambig_len + 4,
+  check(!bench.resolved() && drop_halves <= 1.5 * config.ambig_len + 4,
         "resolution dropped after a slip (half-symbols)", drop_halves);
   bench.enter(kSymbolSync);
   start = bench.sample();
-  limit = start + static_cast<long>(8 * 128 * stimulus.half_length());
+  limit = start + static_cast<long>(slip_window * stimulus.half_length());
   while (!(bench.resolved() && bench.lock()) && bench.sample() < limit) bench.slot();
   check(bench.resolved(), "resolved again (half-symbols)",
         (bench.sample() - start) / stimulus.half_length());
@@ -623,7 +774,7 @@ void test_slip(const Config& config, double cn0, uint32_t seed) {
   check(!bench.lock() && !bench.resolved(), "DTTL restart clears lock and resolution",
         bench.lock() + bench.resolved());
   start = bench.sample();
-  limit = start + static_cast<long>(3000 * stimulus.half_length());
+  limit = start + static_cast<long>(arg_double("dttl_wait", 3000) * stimulus.half_length());
   while (!(bench.resolved() && bench.lock()) && bench.sample() < limit) bench.slot();
   check(bench.lock() && bench.resolved(), "lock and resolution after restart (half-symbols)",
         (bench.sample() - start) / stimulus.half_length());
@@ -761,6 +912,8 @@ int main(int argc, char** argv) {
   if (test == "chain") {
     test_chain(symbol_rate, arg_double("offset", 0.0), cn0, arg_double("doppler", 0.0), seed,
                config, arg_double("max_error", 0.03) * kSampleRate / symbol_rate / 2.0);
+  } else if (test == "ser") {
+    test_ser(arg_double("offset", 0.3), cn0, seed, config);
   } else if (test == "idle") {
     test_idle(config, cn0, seed);
   } else if (test == "slip") {
