@@ -223,6 +223,7 @@ int IfGenerator::next(unsigned vga_word) {
   }
 
   ++cycle_;
+  if (observer_) observer_(static_cast<int>(scaled), observer_context_);
   return static_cast<int>(scaled);
 }
 

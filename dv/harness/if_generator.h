@@ -97,6 +97,12 @@ class IfGenerator {
   void set_cn0(double cn0_dbhz);
   void set_signal(bool on) { config_.signal = on; }
 
+  // Called with each ADC sample as it is made, for a model on the same samples
+  void set_observer(void (*observer)(int, void*), void* context) {
+    observer_ = observer;
+    observer_context_ = context;
+  }
+
  private:
   void draw_symbol();
 
@@ -126,6 +132,8 @@ class IfGenerator {
   int adc_max_ = 2047;
   int adc_min_ = -2048;
   uint64_t clipped_ = 0;
+  void (*observer_)(int, void*) = nullptr;
+  void* observer_context_ = nullptr;
 };
 
 // Carrier power over the noise at the ADC input, both before the VGA

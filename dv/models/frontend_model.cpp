@@ -23,12 +23,9 @@ int32_t leading_one(uint32_t value) {
 }
 
 // floor((sum + round) / 2^shift) over a history, zero before index 0
-int32_t fir_output(const std::vector<int32_t> &history, int64_t newest, const int32_t *taps, int count, int shift) {
+int32_t fir_output(const History &history, int64_t newest, const int32_t *taps, int count, int shift) {
   int64_t sum = 0;
-  for (int i = 0; i < count; ++i) {
-    const int64_t index = newest - i;
-    if (index >= 0) sum += static_cast<int64_t>(taps[i]) * history[index];
-  }
+  for (int i = 0; i < count; ++i) sum += static_cast<int64_t>(taps[i]) * history.at(newest - i);
   return static_cast<int32_t>(shift_round_half_up(sum, shift));
 }
 
@@ -57,18 +54,18 @@ void FrontendModel::edge(int32_t adc, int32_t doppler, bool idle, const Frontend
   phase_ = next_phase_;
   next_phase_ = phase_ + word;
   const uint32_t address = phase_ >> 20;
-  mixer_i_.push_back(static_cast<int32_t>(shift_round_half_up(int64_t(adc) * cosine_table_[address], 9)));
-  mixer_q_.push_back(static_cast<int32_t>(shift_round_half_up(-int64_t(adc) * sine_table_[address], 9)));
+  mixer_i_.push(static_cast<int32_t>(shift_round_half_up(int64_t(adc) * cosine_table_[address], 9)));
+  mixer_q_.push(static_cast<int32_t>(shift_round_half_up(-int64_t(adc) * sine_table_[address], 9)));
 
   // CIC AND HALFBANDS
   if (k % 4 == 3) {
-    cic_i_.push_back(fir_output(mixer_i_, k, kCicTaps, 13, 7));
-    cic_q_.push_back(fir_output(mixer_q_, k, kCicTaps, 13, 7));
-    const int64_t j = static_cast<int64_t>(cic_i_.size()) - 1;
+    cic_i_.push(fir_output(mixer_i_, k, kCicTaps, 13, 7));
+    cic_q_.push(fir_output(mixer_q_, k, kCicTaps, 13, 7));
+    const int64_t j = cic_i_.size() - 1;
     if (j % 2 == 1) {
-      hb1_i_.push_back(fir_output(cic_i_, j, kHalfbandTaps, 15, 12));
-      hb1_q_.push_back(fir_output(cic_q_, j, kHalfbandTaps, 15, 12));
-      const int64_t i = static_cast<int64_t>(hb1_i_.size()) - 1;
+      hb1_i_.push(fir_output(cic_i_, j, kHalfbandTaps, 15, 12));
+      hb1_q_.push(fir_output(cic_q_, j, kHalfbandTaps, 15, 12));
+      const int64_t i = hb1_i_.size() - 1;
       if (i % 2 == 1) {
         BasebandSample y;
         y.re = fir_output(hb1_i_, i, kHalfbandTaps, 15, 12);
@@ -135,7 +132,11 @@ void FrontendModel::edge(int32_t adc, int32_t doppler, bool idle, const Frontend
   // DIGITAL GAIN AND OUTPUT REGISTER
   if (k >= kGainEdge && (k - kGainEdge) % 16 == 0) {
     const uint64_t index = (k - kGainEdge) / 16;
-    const BasebandSample &y = y3_.at(index);
+    while (y3_first_ < index) {
+      y3_.pop_front();
+      ++y3_first_;
+    }
+    const BasebandSample &y = y3_.at(index - y3_first_);
     BasebandSample z;
     z.re = static_cast<int32_t>(saturate_signed(shift_round_half_up(int64_t(y.re) * gain_, 12), 12));
     z.im = static_cast<int32_t>(saturate_signed(shift_round_half_up(int64_t(y.im) * gain_, 12), 12));

@@ -20,6 +20,20 @@ struct BasebandSample {
   int32_t im = 0;
 };
 
+// The newest entries of a sequence, indexed by their position in the whole sequence. Entries
+// before index 0 read zero, and only the last 16 are kept.
+class History {
+ public:
+  void push(int32_t value) { values_[count_++ % kDepth] = value; }
+  int32_t at(int64_t index) const { return index < 0 ? 0 : values_.at(index % kDepth); }
+  int64_t size() const { return count_; }
+
+ private:
+  static constexpr int64_t kDepth = 16;
+  std::vector<int32_t> values_ = std::vector<int32_t>(kDepth, 0);
+  int64_t count_ = 0;
+};
+
 // Bit-true front end, advanced one clock edge at a time. Edge 0 is the first rising edge with
 // rst_n high. Before each edge the caller gives the ADC sample and Doppler word taken at that
 // edge and the receive state of the cycle that ends at it.
@@ -51,10 +65,11 @@ class FrontendModel {
   uint32_t phase_ = 0;       // P[k] for the current edge
   uint32_t next_phase_ = 0;  // P[k+1]
 
-  std::vector<int32_t> mixer_i_, mixer_q_;
-  std::vector<int32_t> cic_i_, cic_q_;
-  std::vector<int32_t> hb1_i_, hb1_q_;
-  std::vector<BasebandSample> y3_;
+  History mixer_i_, mixer_q_;
+  History cic_i_, cic_q_;
+  History hb1_i_, hb1_q_;
+  std::deque<BasebandSample> y3_;  // y3[y3_first_] onwards, until the gain stage takes them
+  uint64_t y3_first_ = 0;
 
   // Output register and AGC
   bool valid_ = false;

@@ -5,9 +5,26 @@
 
 namespace apd {
 
+namespace {
+
+constexpr double kPullBound = 131072.0;  // V1 in the second-order states, Doppler LSB
+
+}  // namespace
+
 RxFloat::RxFloat(const RxFloatConfig &config) : config_(config) {}
 
 void RxFloat::start_sweep() { enter(RxFloatState::sweep); }
+
+void RxFloat::start_track(double doppler, double gain) {
+  enter(RxFloatState::track);
+  prelock_ = lock_ = true;
+  fold_pending_ = clear_pending_ = false;
+  v1_ = v2_ = 0.0;
+  sweep_ = doppler;
+  doppler_ = doppler;
+  gain_ = gain;
+  sum_ = {0.0, 0.0};
+}
 
 void RxFloat::add(std::complex<double> prompt, bool ends_half_symbol) {
   sum_ += prompt;
@@ -29,7 +46,10 @@ void RxFloat::enter(RxFloatState next) {
     coherent_ = total_ = 0.0;
     dump_count_ = 0;
   }
-  if (next == RxFloatState::track) v2_ = 0.0;
+  if (next == RxFloatState::track) {
+    v1_ = v1_average_;
+    v2_ = 0.0;
+  }
   state_ = next;
 }
 
@@ -64,9 +84,18 @@ void RxFloat::update(std::complex<double> arm) {
       v1_ += config_.track_g2 * error + v2_;
       output = v1_ + config_.track_g1 * error;
     } else {
-      v1_ += config_.pull_g2 * error;
+      v1_ = std::min(std::max(v1_ + config_.pull_g2 * error, -kPullBound), kPullBound);
       v2_ = 0.0;
       output = v1_ + config_.pull_g1 * error;
+    }
+
+    // V1 AVERAGE OVER VERIFICATION
+    if (state_ == RxFloatState::verify) {
+      ++verify_updates_;
+      const int weight_shift = std::min(static_cast<int>(std::log2(verify_updates_)), 12);
+      v1_average_ += (v1_ - v1_average_) * std::ldexp(1.0, -weight_shift);
+    } else {
+      verify_updates_ = 0;
     }
     if (state_ == RxFloatState::sweep && !prelock_ && !lock_) {
       if (direction_ > 0) {

@@ -37,6 +37,10 @@ class RxFloat {
   void start_sweep();
   void add(std::complex<double> prompt, bool ends_half_symbol);
 
+  // Enters track with lock asserted at a given Doppler and arm gain, for a receiver that
+  // starts from the true signal
+  void start_track(double doppler, double gain);
+
   double doppler() const { return doppler_; }  // Doppler LSB
   RxFloatState state() const { return state_; }
   bool prelock() const { return prelock_; }
@@ -57,6 +61,8 @@ class RxFloat {
   double gain_ = 1.0;
 
   double v1_ = 0.0, v2_ = 0.0;
+  double v1_average_ = 0.0;
+  int verify_updates_ = 0;
   double sweep_ = 0.0;
   int direction_ = 1;
   double doppler_ = 0.0;

@@ -44,6 +44,8 @@ int main(int argc, char** argv) {
       apd::test_reset(context.get(), setup, true);
     } else if (test == "symbol_errors") {
       apd::test_symbol_errors(context.get(), setup);
+    } else if (test == "symbol_errors_model") {
+      apd::test_symbol_errors_model(context.get(), setup);
     } else if (test == "code_dropout") {
       apd::test_code_dropout(context.get(), setup);
     } else if (test == "design_point") {

@@ -43,6 +43,7 @@ bool bring_up(TopBench& bench, ChainDriver& chain, const TestSetup& setup, uint6
 
 void test_chain(VerilatedContext* context, const TestSetup& setup, bool overflow);
 void test_symbol_errors(VerilatedContext* context, const TestSetup& setup);
+void test_symbol_errors_model(VerilatedContext* context, const TestSetup& setup);
 void test_code_dropout(VerilatedContext* context, const TestSetup& setup);
 void test_design_point(VerilatedContext* context, const TestSetup& setup);
 void test_reset(VerilatedContext* context, const TestSetup& setup, bool soft);

@@ -1,10 +1,14 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <map>
 
 #include "chain_driver.h"
 #include "expect.h"
+#include "pn_code.h"
 #include "registers.h"
+#include "rx_receiver.h"
 #include "symbols.h"
 #include "top_bench.h"
 #include "top_tests.h"
@@ -15,6 +19,7 @@ namespace {
 
 constexpr double kLossLimitDb = 0.3;         // symbol-error target of the specification
 constexpr double kConfidence = 0.95;         // two-sided interval on the symbol error rate
+constexpr double kPairedLimit = 2.576;       // one-sided 99.5 % against the model
 constexpr size_t kAlignWindow = 2048;        // received symbols used to find the offset
 constexpr size_t kSlipBlock = 2048;          // received symbols per slip check
 constexpr int64_t kSlipSearch = 16;          // offsets tried around the first alignment
@@ -22,6 +27,7 @@ constexpr size_t kStallEvery = 2000;         // symbols between sink stalls
 constexpr double kStallSymbols = 12.0;       // stall length, within the 16-entry FIFO
 constexpr uint64_t kPollCycles = 2048;
 constexpr unsigned kWholeBudget = 0xff;      // watch target that is never reached
+constexpr unsigned kModelVgaWord = 134;      // settled VGA word on the harness noise
 
 struct SpeedGuard {
   explicit SpeedGuard(const TopBench& bench) : bench(bench) {}
@@ -227,6 +233,143 @@ void report_code_rate(TopBench& bench, ChainDriver& chain, const char* label) {
                      label, measured, expected);
 }
 
+// DOUBLE-PRECISION RECEIVER ON THE SAME SAMPLES
+
+// Registers the receiver model reads, so that the run can check them against the active set
+const uint32_t kModelRegisters[] = {
+    APD_FE_AGC,      APD_CG_CHIP_RATE_LO, APD_CG_CHIP_RATE_HI, APD_DLL_GAIN,
+    APD_DLL_AID_RATIO, APD_CR_SWEEP_LOW,  APD_CR_SWEEP_HIGH,   APD_CR_SWEEP_STEP,
+    APD_CR_PULL_K1,  APD_CR_PULL_K2,      APD_CR_TRACK_K1,     APD_CR_TRACK_K2,
+    APD_CR_TRACK_K3, APD_CR_ARM,          APD_CR_COHERENT,     APD_CR_LOCK_LEN,
+    APD_CR_LOCK_FRAC, APD_CR_SETTLE,      APD_SS_HSYM_RATE,    APD_SS_LOOP_GAIN,
+    APD_SS_DTTL,     APD_SS_AMPLITUDE};
+
+// Design words with the run-time fields of the measurement applied on top
+std::map<uint32_t, uint32_t> measurement_words(const ChainDriver& chain, const CaseFile& fields) {
+  std::map<uint32_t, uint32_t> words = chain.design_words();
+  for (const ConfigField& field : config_fields()) {
+    const std::string text = fields.text(field.name);
+    if (text.empty()) continue;
+    words[field.address] = field_put(words[field.address], field.mask,
+                                     static_cast<uint64_t>(std::strtoll(text.c_str(), nullptr, 0)));
+  }
+  return words;
+}
+
+double carrier_gain(uint32_t word, uint32_t value_mask, uint32_t shift_mask) {
+  const uint32_t value = word & value_mask;
+  const int shift = static_cast<int>((word & shift_mask) >> __builtin_ctz(shift_mask));
+  return static_cast<double>(value) * std::ldexp(1.0, -shift);
+}
+
+RxSettings model_settings(const std::map<uint32_t, uint32_t>& words, double sample_rate) {
+  const auto word = [&words](uint32_t address) { return words.at(address); };
+  const double baseband = sample_rate / 16.0;
+  RxSettings s;
+  const uint64_t chip_word =
+      (static_cast<uint64_t>(APD_GET(word(APD_CG_CHIP_RATE_HI), APD_CG_CHIP_RATE_HI_CHIP_RATE_HI))
+       << 32) |
+      word(APD_CG_CHIP_RATE_LO);
+  s.chip_rate = static_cast<double>(chip_word) * std::ldexp(1.0, -49) * baseband;
+  s.half_symbol_rate = static_cast<double>(word(APD_SS_HSYM_RATE)) * std::ldexp(1.0, -32);
+  s.aid_ratio =
+      APD_GET(word(APD_DLL_AID_RATIO), APD_DLL_AID_RATIO_AID_RATIO) * std::ldexp(1.0, -29);
+  s.dll_kp_shift = static_cast<int>(APD_GET(word(APD_DLL_GAIN), APD_DLL_GAIN_TRACK_KP_SHIFT));
+  s.dll_ki_shift = static_cast<int>(APD_GET(word(APD_DLL_GAIN), APD_DLL_GAIN_TRACK_KI_SHIFT));
+  const uint32_t loop_gain = word(APD_SS_LOOP_GAIN);
+  s.dttl_kp_shift = static_cast<int>(APD_GET(loop_gain, APD_SS_LOOP_GAIN_DTTL_KP_SHIFT));
+  s.dttl_ki_shift = static_cast<int>(APD_GET(loop_gain, APD_SS_LOOP_GAIN_DTTL_KI_SHIFT));
+  s.dttl_window = static_cast<int>(APD_GET(word(APD_SS_DTTL), APD_SS_DTTL_DTTL_WINDOW));
+  s.symsync_arm_shift = static_cast<int>(APD_GET(word(APD_SS_DTTL), APD_SS_DTTL_ARM_SHIFT));
+  s.amp_ref = APD_GET(word(APD_SS_AMPLITUDE), APD_SS_AMPLITUDE_AMP_REF);
+  s.amp_shift = static_cast<int>(APD_GET(word(APD_SS_AMPLITUDE), APD_SS_AMPLITUDE_AMP_SHIFT));
+  s.agc_ref = APD_GET(word(APD_FE_AGC), APD_FE_AGC_AGC_REF);
+  s.agc_shift = static_cast<int>(APD_GET(word(APD_FE_AGC), APD_FE_AGC_AGC_SHIFT));
+
+  RxFloatConfig& c = s.carrier;
+  c.sweep_low = static_cast<int32_t>(word(APD_CR_SWEEP_LOW));
+  c.sweep_high = static_cast<int32_t>(word(APD_CR_SWEEP_HIGH));
+  c.sweep_step = APD_GET(word(APD_CR_SWEEP_STEP), APD_CR_SWEEP_STEP_SWEEP_STEP) / 256.0;
+  c.pull_g1 = carrier_gain(word(APD_CR_PULL_K1), APD_CR_PULL_K1_PULL_K1_MASK,
+                           APD_CR_PULL_K1_PULL_K1_SHIFT_MASK);
+  c.pull_g2 = carrier_gain(word(APD_CR_PULL_K2), APD_CR_PULL_K2_PULL_K2_MASK,
+                           APD_CR_PULL_K2_PULL_K2_SHIFT_MASK);
+  c.track_g1 = carrier_gain(word(APD_CR_TRACK_K1), APD_CR_TRACK_K1_TRACK_K1_MASK,
+                            APD_CR_TRACK_K1_TRACK_K1_SHIFT_MASK);
+  c.track_g2 = carrier_gain(word(APD_CR_TRACK_K2), APD_CR_TRACK_K2_TRACK_K2_MASK,
+                            APD_CR_TRACK_K2_TRACK_K2_SHIFT_MASK);
+  c.track_g3 = carrier_gain(word(APD_CR_TRACK_K3), APD_CR_TRACK_K3_TRACK_K3_MASK,
+                            APD_CR_TRACK_K3_TRACK_K3_SHIFT_MASK);
+  c.arm_shift = static_cast<int>(APD_GET(word(APD_CR_ARM), APD_CR_ARM_ARM_SHIFT));
+  c.arm_ref = APD_GET(word(APD_CR_ARM), APD_CR_ARM_ARM_REF);
+  c.coh_ref = APD_GET(word(APD_CR_COHERENT), APD_CR_COHERENT_COH_REF);
+  const uint32_t coherent = word(APD_CR_COHERENT);
+  c.agc_fast_shift = static_cast<int>(APD_GET(coherent, APD_CR_COHERENT_AGC_FAST_SHIFT));
+  c.agc_slow_shift = static_cast<int>(APD_GET(coherent, APD_CR_COHERENT_AGC_SLOW_SHIFT));
+  c.prelock_len = static_cast<int>(APD_GET(word(APD_CR_LOCK_LEN), APD_CR_LOCK_LEN_PRELOCK_LEN));
+  c.verify_len = static_cast<int>(APD_GET(word(APD_CR_LOCK_LEN), APD_CR_LOCK_LEN_VERIFY_LEN));
+  c.prelock_frac = APD_GET(word(APD_CR_LOCK_FRAC), APD_CR_LOCK_FRAC_PRELOCK_FRAC) / 256.0;
+  c.lock_frac = APD_GET(word(APD_CR_LOCK_FRAC), APD_CR_LOCK_FRAC_LOCK_FRAC) / 256.0;
+  c.settle_len = static_cast<int>(APD_GET(word(APD_CR_SETTLE), APD_CR_SETTLE_SETTLE_LEN));
+  return s;
+}
+
+RxSignal model_signal(const TestSetup& setup) {
+  const SignalConfig& config = setup.signal;
+  RxSignal signal;
+  signal.sample_rate = config.sample_rate;
+  signal.if_frequency = config.if_frequency;
+  signal.rf_frequency = config.rf_frequency;
+  signal.chip_rate = config.chip_rate;
+  signal.symbol_rate = config.symbol_rate;
+  signal.doppler = config.doppler;
+  signal.doppler_rate = config.doppler_rate;
+  signal.carrier_phase = config.carrier_phase;
+  signal.code_offset = config.code_offset;
+  signal.symbol_offset = config.symbol_offset;
+  signal.code = make_code(setup.code);
+  return signal;
+}
+
+// One tracker per row of the loss split
+void add_split(RxReceiver& receiver) {
+  receiver.add_tracker({true, true, true, "every loop live"});
+  receiver.add_tracker({false, true, true, "carrier phase true"});
+  receiver.add_tracker({true, false, true, "code phase true"});
+  receiver.add_tracker({true, true, false, "symbol timing true"});
+  receiver.add_tracker({false, false, false, "every loop true"});
+}
+
+void feed_receiver(int sample, void* receiver) { static_cast<RxReceiver*>(receiver)->adc(sample); }
+
+// Loss of each tracker over the sent symbols [first, last), printed as a table. Returns the
+// figure of the first tracker, which has every loop live. The loss above the ideal receiver on
+// the same samples is the paired figure, which takes most of the channel noise out.
+LossFigure report_split(RxReceiver& receiver, const std::vector<uint8_t>& sent, size_t first,
+                        size_t last, double es_n0, const LossFigure& ideal) {
+  LossFigure live;
+  std::printf("receiver model, sent symbols %zu to %zu:\n", first, last);
+  std::printf("  %-20s %7s %8s %8s %17s %8s %9s %9s %9s\n", "loops", "errors", "SER", "loss dB",
+              "95% interval dB", "vs ideal", "code rms", "timing", "2phi rms");
+  for (RxTracker& tracker : receiver.trackers()) {
+    size_t missing = 0;
+    const size_t errors = tracker.errors(sent, first, last, missing);
+    const LossFigure figure = loss_of(errors + missing, last - first, es_n0, kConfidence);
+    std::printf("  %-20s %7zu %8.5f %8.3f %8.3f to %6.3f %8.3f %7.4f ch %6.3f sa %7.2f deg\n",
+                tracker.loops().name.c_str(), errors + missing, figure.rate, figure.loss,
+                figure.loss_low, figure.loss_high, figure.loss - ideal.loss,
+                tracker.code_error_rms(), tracker.timing_error_rms(), tracker.carrier_error_rms());
+    if (missing > 0 || tracker.carrier_lock_losses() > 0) {
+      Report::get().note("model, %s: %zu symbols not decided, %llu carrier lock losses",
+                         tracker.loops().name.c_str(), missing,
+                         static_cast<unsigned long long>(tracker.carrier_lock_losses()));
+    }
+    if (&tracker == &receiver.trackers().front()) live = figure;
+  }
+  std::fflush(stdout);
+  return live;
+}
+
 }  // namespace
 
 void test_symbol_errors(VerilatedContext* context, const TestSetup& setup) {
@@ -241,6 +384,13 @@ void test_symbol_errors(VerilatedContext* context, const TestSetup& setup) {
     return;
   }
 
+  // RECEIVER MODEL ON THE SAME ADC SAMPLES
+  const RxSignal signal = model_signal(setup);
+  const std::map<uint32_t, uint32_t> model_words = measurement_words(chain, setup.track_registers);
+  RxReceiver receiver(model_settings(model_words, setup.signal.sample_rate), signal);
+  add_split(receiver);
+  bench.generator().set_observer(&feed_receiver, &receiver);
+
   // BRING-UP
   bench.hardware_reset(20);
   bench.run(8);
@@ -251,7 +401,18 @@ void test_symbol_errors(VerilatedContext* context, const TestSetup& setup) {
   // CHANGE TO THE MEASUREMENT LEVEL
   if (!chain.apply_runtime(setup.track_registers)) return;
   bench.generator().set_cn0(setup.measure_cn0);
+  receiver.start();
   Report::get().note("C/N0 set to %.1f dB-Hz at %.3f ms", setup.measure_cn0, milliseconds(bench));
+  size_t model_mismatch = 0;
+  for (uint32_t address : kModelRegisters) {
+    const uint32_t active = bench.read(address + APD_ACTIVE_OFFSET);
+    if (active != model_words.at(address)) {
+      std::printf("active 0x%03x reads 0x%08x, the receiver model has 0x%08x\n",
+                  address + APD_ACTIVE_OFFSET, active, model_words.at(address));
+      ++model_mismatch;
+    }
+  }
+  CHECK(model_mismatch == 0, "the receiver model runs on settings that differ from the active set");
   const double symbol_cycles = setup.signal.sample_rate / setup.signal.symbol_rate;
   const uint64_t settle_budget =
       static_cast<uint64_t>((setup.settle_symbols + 100) * symbol_cycles * 1.5);
@@ -335,11 +496,90 @@ void test_symbol_errors(VerilatedContext* context, const TestSetup& setup) {
   Report::get().note("ideal receiver on the same samples: %zu errors, SER %.5f, loss %.3f dB "
                      "(99.9%% interval %.3f to %.3f dB)",
                      reference, ideal.rate, ideal.loss, ideal.loss_low, ideal.loss_high);
+  const LossFigure model =
+      report_split(receiver, sent, sent_first, sent_first + setup.symbols, es_n0, ideal);
+  Report::get().note("design loss %.3f dB, model with every loop live %.3f dB, ideal receiver "
+                     "%.3f dB",
+                     design.loss, model.loss, ideal.loss);
   CHECK(ideal.loss_low <= 0.0 && ideal.loss_high >= 0.0,
         "the ideal receiver on the stimulus is off the BPSK curve, so the C/N0 is not as set");
   CHECK(design.loss <= kLossLimitDb, "symbol-error loss %.3f dB exceeds the %.1f dB limit",
         design.loss, kLossLimitDb);
+
+  // PAIRED DECISIONS AGAINST THE MODEL
+  // The design must not make more errors than the model with every loop live beyond what chance
+  // gives. The symbols that only one of the two gets wrong decide (a McNemar test).
+  const RxTracker& live = receiver.trackers().front();
+  size_t design_only = 0, model_only = 0;
+  for (size_t index = 0; index < setup.symbols; ++index) {
+    const size_t symbol = sent_first + index;
+    const bool design_wrong =
+        chain.decisions()[first + index] != (sent[symbol] ^ (alignment.inverted ? 1 : 0));
+    const bool model_wrong = symbol >= live.decided().size() || !live.decided()[symbol] ||
+                             live.decisions()[symbol] != sent[symbol];
+    design_only += design_wrong && !model_wrong ? 1 : 0;
+    model_only += model_wrong && !design_wrong ? 1 : 0;
+  }
+  const double spread = std::sqrt(static_cast<double>(design_only + model_only));
+  const double score =
+      spread > 0.0 ? (static_cast<double>(design_only) - static_cast<double>(model_only)) / spread
+                   : 0.0;
+  Report::get().note("paired with the model: %zu errors of the design alone, %zu of the model "
+                     "alone, %.2f standard deviations",
+                     design_only, model_only, score);
+  CHECK(score <= kPairedLimit,
+        "the design makes %.2f standard deviations more errors than the model on the same samples",
+        score);
   check_stream_protocol(bench);
+}
+
+void test_symbol_errors_model(VerilatedContext* context, const TestSetup& setup) {
+  TopBench bench(context, setup.signal, make_code(setup.code), setup.seed);
+  ChainDriver chain(bench, setup);
+  IfGenerator& generator = bench.generator();
+  if (!CHECK(setup.measure_cn0 > 0.0 && setup.track_registers.ok(),
+             "symbol-error run needs +measure_cn0 and +track_registers")) {
+    return;
+  }
+
+  // RECEIVER MODEL ALONE
+  const RxSignal signal = model_signal(setup);
+  RxReceiver receiver(
+      model_settings(measurement_words(chain, setup.track_registers), setup.signal.sample_rate),
+      signal);
+  add_split(receiver);
+  generator.set_observer(&feed_receiver, &receiver);
+  generator.set_cn0(setup.measure_cn0);
+
+  // The VGA word is held where the front-end AGC settles on the harness noise, since no RTL
+  // drives it here.
+  const uint64_t settle_cycles = static_cast<uint64_t>(0.002 * setup.signal.sample_rate);
+  for (uint64_t cycle = 0; cycle < settle_cycles; ++cycle) generator.next(kModelVgaWord);
+  receiver.start();
+  const size_t first = generator.symbol_now() + setup.settle_symbols;
+  const size_t last = first + setup.symbols;
+  const uint64_t budget = setup.max_cycles ? setup.max_cycles : UINT64_MAX;
+  while (generator.symbol_now() < last + 2) {
+    if (generator.cycle() >= budget) {
+      Report::get().fail("cycle budget spent before symbol %zu", last + 2);
+      return;
+    }
+    generator.next(kModelVgaWord);
+  }
+
+  // SPLIT
+  const double es_n0 = es_n0_db(setup.measure_cn0, setup.signal.symbol_rate);
+  const size_t reference = generator.reference_errors(first, last);
+  const LossFigure ideal = loss_of(reference, setup.symbols, es_n0, 0.999);
+  Report::get().note("%zu symbols at %.2f Mchip/s, %.1f dB-Hz, Es/N0 %.3f dB, ideal receiver %zu "
+                     "errors, loss %.3f dB",
+                     setup.symbols, setup.signal.chip_rate * 1e-6, setup.measure_cn0, es_n0,
+                     reference, ideal.loss);
+  const LossFigure live = report_split(receiver, generator.symbols(), first, last, es_n0, ideal);
+  CHECK(ideal.loss_low <= 0.0 && ideal.loss_high >= 0.0,
+        "the ideal receiver on the stimulus is off the BPSK curve, so the C/N0 is not as set");
+  CHECK(live.loss <= kLossLimitDb, "model loss %.3f dB with every loop live exceeds the %.1f dB "
+        "limit", live.loss, kLossLimitDb);
 }
 
 void test_code_dropout(VerilatedContext* context, const TestSetup& setup) {

@@ -54,6 +54,7 @@ module apd_tb_track
 
   logic signed     [CodeOffsetWidth-1:0] dll_codegen_loop;
   logic signed     [CodeOffsetWidth-1:0] dll_codegen_aid;
+  reacq_t                                supervisor_chain_reacq;
 
   codegen_status_t                       codegen_hostif_status;
   dll_status_t                           dll_hostif_status;
@@ -71,6 +72,7 @@ module apd_tb_track
     supervisor_chain_ctrl.entry        = ctrl_entry;
     supervisor_chain_ctrl.dttl_restart = ctrl_dttl_restart;
     acq_codegen_slew                   = '0;
+    supervisor_chain_reacq             = '0;
   end
 
   // CODE GENERATOR
@@ -112,6 +114,7 @@ module apd_tb_track
       .symsync_carrier_hsym      (symsync_chain_hsym),
       .hostif_carrier_cfg        (carrier_cfg),
       .supervisor_carrier_ctrl   (supervisor_chain_ctrl),
+      .supervisor_carrier_reacq  (supervisor_chain_reacq),
       .carrier_chain_doppler     (doppler),
       .carrier_chain_prompt      (carrier_chain_prompt),
       .carrier_supervisor_prelock(carrier_prelock),

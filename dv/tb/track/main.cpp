@@ -17,6 +17,8 @@
 #include "Vapd_tb_track.h"
 #include "apd_regs.h"
 #include "check.h"
+#include "frontend_model.h"
+#include "if_generator.h"
 #include "options.h"
 #include "pn_code.h"
 #include "rng.h"
@@ -33,6 +35,7 @@ constexpr int kFrontEndDelay = 21;  // samples from the Doppler word to the base
 constexpr double kNoiseRms = 256.0;
 constexpr double kPromptScale = 64.0 / 8.0;  // shaped chip of 64 and the despreader shift
 constexpr uint64_t kTraceSpacing = 48;       // samples between NCO phase readings
+constexpr uint64_t kPrerollSamples = 41667;  // 2 ms of front-end output before the RTL starts
 const double kRateUnit = kSampleRate / 2.0 * std::ldexp(1.0, -48);  // chip/s per code rate LSB
 
 enum RxState : int {
@@ -369,6 +372,78 @@ std::vector<double> chain_step_response() {
   return step;
 }
 
+// ADC samples from the harness generator through two bit-true front ends on the same samples. The
+// first takes the RTL Doppler word and drives the VGA, the second takes the model's word, so both
+// carrier loops see the same noise through the same chain. Phase errors are taken at the centre of
+// the chain response of each output sample.
+class FrontEnd {
+ public:
+  struct Output {
+    int re = 0, im = 0;
+    std::complex<double> model{0.0, 0.0};
+    double error_rtl = 0.0, error_model = 0.0;
+  };
+
+  FrontEnd(const apd::SignalConfig &config, const std::vector<uint8_t> &code, uint64_t seed,
+           uint32_t if_word)
+      : generator_(config, code, seed), if_word_(if_word) {
+    rtl_config_.if_word = if_word;
+    model_config_.if_word = if_word;
+    model_config_.vga_freeze = true;
+    if_cycles_ = config.if_frequency / config.sample_rate;
+  }
+
+  // Runs until the next output sample with both Doppler words held
+  Output next(int32_t rtl_doppler, int32_t model_doppler) {
+    do {
+      edge(rtl_doppler, model_doppler);
+    } while (!rtl_.valid());
+    Output out;
+    out.re = rtl_.sample().re;
+    out.im = rtl_.sample().im;
+    out.model = {static_cast<double>(model_.sample().re), static_cast<double>(model_.sample().im)};
+    const uint64_t centre = 16 * (rtl_.outputs() - 1) + 15 - kChainCentre;
+    out.error_rtl = rtl_error_[centre % kRing];
+    out.error_model = model_error_[centre % kRing];
+    return out;
+  }
+
+  uint64_t outputs() const { return rtl_.outputs(); }
+  unsigned vga() const { return rtl_.vga(); }
+
+ private:
+  static constexpr uint64_t kRing = 256;
+  static constexpr uint64_t kChainCentre = 90;
+
+  void edge(int32_t rtl_doppler, int32_t model_doppler) {
+    const uint64_t k = generator_.cycle();
+    const double signal_cycles = generator_.config().carrier_phase / (2.0 * kPi) +
+                                 generator_.config().doppler * generator_.time() +
+                                 0.5 * generator_.config().doppler_rate * generator_.time() *
+                                     generator_.time();
+    rtl_error_[k % kRing] = 2.0 * kPi * (signal_cycles - rtl_cycles_);
+    model_error_[k % kRing] = 2.0 * kPi * (signal_cycles - model_cycles_);
+
+    const int adc = generator_.next(rtl_.vga());
+    rtl_.edge(adc, rtl_doppler, false, rtl_config_);
+    model_.edge(adc, model_doppler, false, model_config_);
+
+    // NCO phase beyond the nominal IF, in cycles
+    const double word_cycles = static_cast<double>(if_word_) / 4294967296.0 - if_cycles_;
+    rtl_cycles_ += word_cycles + rtl_doppler / 4294967296.0;
+    model_cycles_ += word_cycles + model_doppler / 4294967296.0;
+  }
+
+  apd::IfGenerator generator_;
+  apd::FrontendModel rtl_, model_;
+  apd::FrontendConfig rtl_config_, model_config_;
+  uint32_t if_word_;
+  double if_cycles_ = 0.0;
+  double rtl_cycles_ = 0.0, model_cycles_ = 0.0;
+  double rtl_error_[kRing] = {};
+  double model_error_[kRing] = {};
+};
+
 // Despread-ready baseband at the front-end output. Each chip edge passes the step response of the
 // front-end chain, and the noise is white. The received code and half-symbols start where the
 // replica and the timing NCO start after reset, shifted by the programmed offsets.
@@ -438,14 +513,26 @@ class Source {
     };
 
     Sample out;
-    out.re = quantize(level * std::cos(error_rtl) + noise_re);
-    out.im = quantize(level * std::sin(error_rtl) + noise_im);
-    const std::complex<double> model_sample =
-        level * std::polar(1.0, error_model) + std::complex<double>(noise_re, noise_im);
+    std::complex<double> model_sample;
+    if (front_end_) {
+      const FrontEnd::Output front =
+          front_end_->next(static_cast<int32_t>(rtl_doppler),
+                           static_cast<int32_t>(std::lround(model_doppler)));
+      out.re = front.re;
+      out.im = front.im;
+      model_sample = front.model;
+      out.error_rtl = front.error_rtl;
+      out.error_model = front.error_model;
+    } else {
+      out.re = quantize(level * std::cos(error_rtl) + noise_re);
+      out.im = quantize(level * std::sin(error_rtl) + noise_im);
+      model_sample =
+          level * std::polar(1.0, error_model) + std::complex<double>(noise_re, noise_im);
+      out.error_rtl = error_rtl;
+      out.error_model = error_model;
+    }
     out.model_prompt = model_sample * (chip * kPromptScale);
     chip_power_ += chip * chip;
-    out.error_rtl = error_rtl;
-    out.error_model = error_model;
     out.frequency = doppler;
 
     // Code and symbol clocks carry the Doppler of the carrier
@@ -492,6 +579,38 @@ class Source {
 
   void add_phase_step(double radians) { step_cycles_ += radians / (2.0 * kPi); }
 
+  // From now on the RTL and the model take their samples from the bit-true front ends. The ADC
+  // signal is placed so that the centre of the chain response of each output sample sees the
+  // code, half-symbol and Doppler that this source gives that sample.
+  void use_front_end(uint64_t seed, uint32_t if_word) {
+    apd::SignalConfig config;
+    config.sample_rate = kClock;
+    config.rf_frequency = s_.rf_hz;
+    config.chip_rate = chip_rate_;
+    config.symbol_rate = symbol_rate_;
+    config.doppler_rate = s_.rate_hz_s;
+    config.carrier_phase = 2.0 * kPi * s_.phase_cycles;
+    config.cn0_dbhz = s_.cn0_db;
+    config.noise_rms = kNoiseRms;
+    config.data_mode = s_.fill ? apd::DataMode::fill : apd::DataMode::random;
+
+    const double start = (kSlot * kPrerollSamples + 15.0 - 90.0) / kClock;
+    config.doppler = s_.offset_hz - s_.rate_hz_s * start;
+    const double stretched =
+        start + (config.doppler * start + 0.5 * config.doppler_rate * start * start) / s_.rf_hz;
+    const double period = static_cast<double>(code_.size());
+    config.code_offset = code_position_ - chip_rate_ * stretched;
+    config.code_offset -= period * std::floor(config.code_offset / period);
+    config.symbol_offset = 0.5 * half_position_ - symbol_rate_ * stretched;
+    config.symbol_offset -= std::floor(config.symbol_offset);
+
+    // The AGC settles on the preroll, as it does in AGC_SETTLE
+    front_end_ = std::make_unique<FrontEnd>(config, code_, seed, if_word);
+    while (front_end_->outputs() < kPrerollSamples) front_end_->next(0, 0);
+  }
+  bool front_end() const { return front_end_ != nullptr; }
+  unsigned vga() const { return front_end_ ? front_end_->vga() : 0; }
+
   double chip_rate() const { return chip_rate_; }
   double chip_power() const { return index_ ? chip_power_ / static_cast<double>(index_) : 1.0; }
   double rtl_cycles() const { return rtl_cycles_; }
@@ -523,6 +642,7 @@ class Source {
   double rtl_cycles_ = 0.0, model_cycles_ = 0.0;
   std::deque<double> rtl_delay_, model_delay_;
   uint64_t index_ = 0;
+  std::unique_ptr<FrontEnd> front_end_;
 };
 
 // Running sums of the doubled phase error
@@ -576,6 +696,11 @@ int main(int argc, char **argv) {
   pack(top->symsync_cfg, kSymsyncFields, fields);
 
   Source source(s, fields, seed);
+  if (args.has("front_end")) {
+    if (!CHECK(s.noise_scale == 1.0, "+noise_scale needs the baseband source")) return report.finish();
+    source.use_front_end(seed, APD_FE_IF_WORD_RESET);
+    report.note("bit-true front end from the ADC, VGA word %u after the preroll", source.vga());
+  }
   apd::RxFloat model(model_settings);
   const double half_symbol = 1.0 / (2.0 * source.symbol_rate());
   const double bin_chips = source.chip_rate() * s.offset_hz / s.rf_hz + s.bin_error;
