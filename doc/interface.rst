@@ -314,8 +314,10 @@ Accuracy:
   dominating is about 1/sqrt(``verify_len``). The Es/N0 spread is then about
   4.34 / (m (1 - m) sqrt(``verify_len``)) dB, which is 1.2 dB at 48.3 dB-Hz, 216 ksym/s and
   1024 half-symbols. Carrier phase jitter lowers m by the factor E[cos 2φ], and losses ahead of
-  the arms (band-limiting, quantization) count as noise, so the estimate reads low. We have
-  computed these figures but not measured them.
+  the arms (band-limiting, quantization) count as noise, so the estimate reads low. No bound
+  is set for that bias. The tests ``top_link.link_telemetry_48dbhz``, ``_51dbhz`` and
+  ``_54dbhz`` measure the spread and the mean against the stimulus, and the README gives the
+  results.
 - ``CN0`` assumes that ``hsym_rate`` is the true half-symbol rate.
 
 Meeting requests

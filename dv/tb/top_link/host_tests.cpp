@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <string>
@@ -336,7 +337,7 @@ void test_apply_states(VerilatedContext* context, const TestSetup& setup) {
     const unsigned now = link.poll();
     bool done = false;
     for (unsigned state : tested) done |= state == now;
-    if (!done && now >= APD_STATE_CODE_PULLIN) {
+    if (!done && now >= APD_STATE_PN_VERIFY) {
       refused_apply(link, kStructural[change_index++ % 7]);
       tested.push_back(now);
       if (now == APD_STATE_DATA_VALID) break;
@@ -348,6 +349,8 @@ void test_apply_states(VerilatedContext* context, const TestSetup& setup) {
   Report::get().note("structural apply refused in%s", names.c_str());
   CHECK(tested.size() >= 5 && tested.back() == APD_STATE_DATA_VALID,
         "structural apply tested in only %zu states", tested.size());
+  CHECK(std::find(tested.begin(), tested.end(), APD_STATE_PN_VERIFY) != tested.end(),
+        "no structural apply in PN_VERIFY");
   CHECK(link.run_until(APD_STATE_DATA_VALID, link.cycles(10.0)),
         "refused applies kept the receiver from DATA_VALID");
 }
@@ -415,6 +418,129 @@ void test_retune(VerilatedContext* context, const TestSetup& setup) {
     if (!chain.collect_checked(400, budget, "after a retune")) return;
     chain.check_symbols(4, chain.decisions().size(), pass == 0 ? "first rates" : "second rates");
   }
+}
+
+namespace {
+
+// Cycle-exact access whose access phase is the given bench cycle, while the tick pin follows a
+// pulse that starts at tick_cycle
+struct RaceResult {
+  uint64_t first_irq = 0;  // first cycle with irq high, 0 if never
+  uint64_t irq_cycles = 0;
+};
+
+RaceResult race(TopBench& bench, uint64_t tick_cycle, uint64_t access_cycle, uint32_t address,
+                uint32_t data, uint64_t stop) {
+  RaceResult result;
+  while (bench.cycle() < stop) {
+    const uint64_t now = bench.cycle();
+    if (now == tick_cycle) bench.set_tick_input(true);
+    if (now == tick_cycle + 4) bench.set_tick_input(false);
+    if (now + 1 == access_cycle) bench.apb().start_write(address, data);
+    bench.tick();
+    if (bench.dut().irq) {
+      if (result.first_irq == 0) result.first_irq = bench.cycle();
+      ++result.irq_cycles;
+    }
+  }
+  CHECK(!bench.apb().busy() && !bench.apb().last().error && bench.apb().last().wait_states == 0,
+        "race write to 0x%03x did not complete in its access cycle", address);
+  return result;
+}
+
+}  // namespace
+
+void test_irq_races(VerilatedContext* context, const TestSetup& setup) {
+  TopBench bench(context, setup.signal, make_code(setup.code), setup.seed);
+  SpeedGuard speed(bench);
+  bench.watchdog().arm(setup.max_cycles);
+  ChainDriver chain(bench, setup);
+  Link link(bench, chain, setup);
+  Vapd_top& dut = bench.dut();
+  bench.hardware_reset(20);
+  bench.run(8);
+  if (!chain.program()) return;
+
+  // TICK LATENCY
+  // A cause raised in cycle n reaches IRQ_STATUS and irq in cycle n + 1, so the cycle of the
+  // TICK cause follows from the first cycle with irq high.
+  bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+  bench.write(APD_IRQ_ENABLE, APD_IRQ_TICK);
+  const uint64_t pin_cycle = bench.cycle() + 2;
+  const RaceResult probe =
+      race(bench, pin_cycle, pin_cycle + 1, APD_IRQ_ENABLE, APD_IRQ_TICK, pin_cycle + 12);
+  const uint64_t latency = probe.first_irq - pin_cycle;
+  Report::get().note("tick pin high in cycle %llu, irq high from cycle %llu",
+                     static_cast<unsigned long long>(pin_cycle),
+                     static_cast<unsigned long long>(probe.first_irq));
+  if (!CHECK(probe.first_irq != 0 && latency == 3, "tick reached irq %llu cycles after the pin",
+             static_cast<unsigned long long>(latency))) {
+    return;
+  }
+  const uint64_t cause_offset = latency - 1;
+
+  unsigned outcomes = 0;
+  for (int offset = -2; offset <= 2; ++offset) {
+    // W1C AGAINST A NEW TICK CAUSE
+    // The bit was set before. A clear in an earlier cycle loses to the new cause, a clear in
+    // the same cycle loses too, and a later clear wins.
+    bench.write(APD_IRQ_ENABLE, APD_IRQ_TICK);
+    bench.set_tick_input(true);
+    bench.run(4);
+    bench.set_tick_input(false);
+    bench.run(8);
+    CHECK(bench.read(APD_IRQ_STATUS) & APD_IRQ_TICK, "TICK cause not pending before the race");
+    uint64_t tick_cycle = bench.cycle() + 6;
+    uint64_t cause = tick_cycle + cause_offset;
+    race(bench, tick_cycle, cause + offset, APD_IRQ_STATUS, APD_IRQ_TICK, cause + 12);
+    const bool set = (bench.read(APD_IRQ_STATUS) & APD_IRQ_TICK) != 0;
+    const bool expected_set = offset <= 0;
+    Report::get().note("W1C %+d cycles from the new cause: TICK %s", offset,
+                       set ? "set" : "clear");
+    CHECK(set == expected_set, "W1C %+d cycles from a new TICK cause left the bit %s", offset,
+          set ? "set" : "clear");
+    CHECK(dut.irq == (set ? 1 : 0), "irq %d with TICK %s and enabled", dut.irq,
+          set ? "set" : "clear");
+    outcomes += set == expected_set ? 1 : 0;
+
+    // IRQ_ENABLE SET AGAINST A NEW CAUSE
+    bench.write(APD_IRQ_ENABLE, 0);
+    bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+    bench.run(8);
+    tick_cycle = bench.cycle() + 6;
+    cause = tick_cycle + cause_offset;
+    const uint64_t enable_cycle = cause + offset;
+    RaceResult raised =
+        race(bench, tick_cycle, enable_cycle, APD_IRQ_ENABLE, APD_IRQ_TICK, cause + 12);
+    const uint64_t expected_rise = std::max(cause, enable_cycle) + 1;
+    const long long rise_after = static_cast<long long>(raised.first_irq - cause);
+    CHECK(raised.first_irq == expected_rise,
+          "IRQ_ENABLE written %+d cycles from the cause: irq rose %lld cycles after the cause, "
+          "expected %lld", offset, static_cast<long long>(raised.first_irq - cause),
+          static_cast<long long>(expected_rise - cause));
+    CHECK(bench.read(APD_IRQ_ENABLE) == APD_IRQ_TICK &&
+              (bench.read(APD_IRQ_STATUS) & APD_IRQ_TICK) != 0,
+          "IRQ_ENABLE write %+d cycles from the cause: one of the two was lost", offset);
+
+    // IRQ_ENABLE CLEAR AGAINST A NEW CAUSE
+    bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+    bench.run(8);
+    tick_cycle = bench.cycle() + 6;
+    cause = tick_cycle + cause_offset;
+    const uint64_t disable_cycle = cause + offset;
+    RaceResult cleared = race(bench, tick_cycle, disable_cycle, APD_IRQ_ENABLE, 0, cause + 12);
+    const uint64_t expected_high = disable_cycle > cause ? disable_cycle - cause : 0;
+    CHECK(cleared.irq_cycles == expected_high,
+          "IRQ_ENABLE cleared %+d cycles from the cause: irq high for %llu cycles, expected %llu",
+          offset, static_cast<unsigned long long>(cleared.irq_cycles),
+          static_cast<unsigned long long>(expected_high));
+    CHECK(bench.read(APD_IRQ_STATUS) & APD_IRQ_TICK, "TICK cause lost against an enable clear");
+    Report::get().note("IRQ_ENABLE %+d cycles from the cause: set gives irq %lld cycles after "
+                       "the cause, clear leaves irq high for %llu cycles", offset, rise_after,
+                       static_cast<unsigned long long>(cleared.irq_cycles));
+    bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+  }
+  CHECK(outcomes == 5, "W1C race outcomes wrong in %u of 5 offsets", 5 - outcomes);
 }
 
 }  // namespace apd

@@ -50,6 +50,15 @@ bool load_link_setup(const Plusargs& args, const std::string& cases, uint64_t se
   setup.ready_probability = args.number("ready", 0.5);
   setup.verbose = args.has("verbose");
   setup.max_symbol_errors = args.integer("max_errors", -1);
+  setup.if_offset = args.number("if_offset", 0.0);
+  setup.measure_cn0 = args.number("measure_cn0", 0.0);
+  if (args.has("track_registers")) {
+    setup.track_registers.load(cases + "/" + args.text("track_registers") + ".txt");
+    if (!setup.track_registers.ok()) {
+      error = "register case file " + setup.track_registers.path() + " not found";
+      return false;
+    }
+  }
   return true;
 }
 
@@ -64,6 +73,12 @@ unsigned Link::poll() {
     state_ = now;
   }
   return now;
+}
+
+int64_t sign_extend(uint64_t value, unsigned bits) {
+  const uint64_t sign = 1ull << (bits - 1);
+  value &= (sign << 1) - 1;
+  return static_cast<int64_t>(value ^ sign) - static_cast<int64_t>(sign);
 }
 
 bool Link::visited(unsigned state, size_t from) const {
@@ -112,6 +127,23 @@ bool Link::bring_up(uint64_t budget) {
 void Link::write_field(uint32_t address, uint32_t mask, uint32_t value) {
   const uint32_t word = bench_.read(address);
   bench_.write(address, field_put(word, mask, value));
+}
+
+Probe Link::probe() {
+  Probe sample;
+  bench_.write(APD_CTRL, chain_.control() | APD_CTRL_SNAPSHOT_MASK);
+  sample.cycle = bench_.cycle();
+  sample.state = poll();
+  sample.events = bench_.read(APD_RX_EVENTS);
+  sample.doppler = static_cast<int32_t>(bench_.read(APD_CR_DOPPLER));
+  const uint64_t rate_low = bench_.read(APD_CG_RATE_LO);
+  const uint64_t rate_high = APD_GET(bench_.read(APD_CG_RATE_HI), APD_CG_RATE_HI_VALUE);
+  sample.rate = sign_extend(rate_low | rate_high << 32, 36);
+  const uint64_t integrator_low = bench_.read(APD_DLL_INTEGRATOR_LO);
+  const uint64_t integrator_high =
+      APD_GET(bench_.read(APD_DLL_INTEGRATOR_HI), APD_DLL_INTEGRATOR_HI_VALUE);
+  sample.integrator = sign_extend(integrator_low | integrator_high << 32, 36);
+  return sample;
 }
 
 bool Link::apply() {

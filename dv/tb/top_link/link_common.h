@@ -27,6 +27,18 @@ struct SpeedGuard {
   const TopBench& bench;
 };
 
+int64_t sign_extend(uint64_t value, unsigned bits);
+
+// Status snapshot taken by one CTRL.SNAPSHOT write
+struct Probe {
+  uint64_t cycle = 0;
+  unsigned state = 0;
+  uint32_t events = 0;
+  int32_t doppler = 0;      // CR_DOPPLER word
+  int64_t rate = 0;         // CG_RATE, total code rate offset
+  int64_t integrator = 0;   // DLL_INTEGRATOR
+};
+
 struct StateChange {
   uint64_t cycle;  // setup cycle of the read that first saw the state
   unsigned state;
@@ -70,6 +82,9 @@ class Link {
     return APD_GET(bench_.read(APD_DROPOUT_COUNT), APD_DROPOUT_COUNT_TIMEOUTS);
   }
 
+  // Latches the snapshot and reads the state, events, Doppler word and code rates
+  Probe probe();
+
   // Writes one field of a shadow register, keeping the rest
   void write_field(uint32_t address, uint32_t mask, uint32_t value);
   bool apply();  // true when accepted
@@ -89,9 +104,12 @@ void test_phase_steps(VerilatedContext* context, const TestSetup& setup);
 void test_unaligned_data(VerilatedContext* context, const TestSetup& setup);
 void test_interrupts(VerilatedContext* context, const TestSetup& setup);
 void test_apply_states(VerilatedContext* context, const TestSetup& setup);
-void test_fast_reacq(VerilatedContext* context, const TestSetup& setup);
 void test_telemetry(VerilatedContext* context, const TestSetup& setup);
 void test_retune(VerilatedContext* context, const TestSetup& setup);
 void test_port_resets(VerilatedContext* context, const TestSetup& setup, bool soft);
+void test_reacquisition(VerilatedContext* context, const TestSetup& setup);
+void test_telemetry_level(VerilatedContext* context, const TestSetup& setup);
+void test_irq_races(VerilatedContext* context, const TestSetup& setup);
+void test_adc_in_reset(VerilatedContext* context, const TestSetup& setup);
 
 }  // namespace apd

@@ -46,10 +46,16 @@ int main(int argc, char** argv) {
       apd::test_interrupts(context.get(), setup);
     } else if (test == "apply_states") {
       apd::test_apply_states(context.get(), setup);
-    } else if (test == "fast_reacq") {
-      apd::test_fast_reacq(context.get(), setup);
+    } else if (test == "reacquisition") {
+      apd::test_reacquisition(context.get(), setup);
     } else if (test == "telemetry") {
       apd::test_telemetry(context.get(), setup);
+    } else if (test == "telemetry_level") {
+      apd::test_telemetry_level(context.get(), setup);
+    } else if (test == "irq_races") {
+      apd::test_irq_races(context.get(), setup);
+    } else if (test == "adc_in_reset") {
+      apd::test_adc_in_reset(context.get(), setup);
     } else if (test == "retune") {
       apd::test_retune(context.get(), setup);
     } else if (test == "reset_hw_ports") {

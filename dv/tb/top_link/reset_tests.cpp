@@ -1,5 +1,7 @@
 #include <cstdio>
 #include <map>
+#include <memory>
+#include <vector>
 
 #include "link_common.h"
 
@@ -355,6 +357,141 @@ void test_port_resets(VerilatedContext* context, const TestSetup& setup, bool so
         "stream handshake broken outside rst_n (%llu TVALID drops, %llu TDATA changes)",
         static_cast<unsigned long long>(bench.axis().valid_dropped()),
         static_cast<unsigned long long>(bench.axis().data_changed()));
+}
+
+namespace {
+
+// Output pins of one cycle, packed
+uint64_t pin_word(Vapd_top& dut) {
+  return static_cast<uint64_t>(dut.vga_gain) | static_cast<uint64_t>(dut.axis_tvalid) << 8 |
+         static_cast<uint64_t>(dut.axis_tdata) << 9 | static_cast<uint64_t>(dut.irq) << 17 |
+         static_cast<uint64_t>(dut.apb_pready) << 18 |
+         static_cast<uint64_t>(dut.apb_pslverr) << 19 |
+         static_cast<uint64_t>(dut.apb_prdata) << 20;
+}
+
+// Records the pins of every cycle, or compares them with a recording
+struct PinTrace {
+  std::vector<uint64_t>* reference = nullptr;
+  bool recording = true;
+  uint64_t cycle = 0;
+  uint64_t first_difference = 0;
+  bool differs = false;
+
+  static void monitor(TopBench& bench, void* self) {
+    PinTrace& trace = *static_cast<PinTrace*>(self);
+    const uint64_t word = pin_word(bench.dut());
+    if (trace.recording) {
+      trace.reference->push_back(word);
+    } else if (!trace.differs &&
+               (trace.cycle >= trace.reference->size() || (*trace.reference)[trace.cycle] != word)) {
+      trace.differs = true;
+      trace.first_difference = trace.cycle;
+    }
+    ++trace.cycle;
+  }
+};
+
+// Runs cycles with a stand-in sample source. The saved generator resumes afterwards, so both
+// runs see the same samples outside the window.
+void run_with_samples(TopBench& bench, const IfGenerator& stand_in, uint64_t cycles) {
+  const IfGenerator saved = bench.generator();
+  bench.generator() = stand_in;
+  bench.run(cycles);
+  bench.generator() = saved;
+}
+
+// One run of the reset sequence. The only difference between the two runs is the source of
+// adc_sample in the cycles where a reset holds the front end.
+bool reset_sequence(TopBench& bench, ChainDriver& chain, Link& link, const IfGenerator& stand_in) {
+  constexpr uint64_t kResetCycles = 24;
+
+  // POWER-ON RESET
+  bench.apb().abort();
+  bench.set_reset(true);
+  bench.run(1);
+  run_with_samples(bench, stand_in, kResetCycles - 2);
+  bench.run(1);
+  bench.set_reset(false);
+  bench.run(8);
+  if (!chain.program()) return false;
+  chain.enable(true);
+  bench.run(link.cycles(2.0));
+
+  // RST_N IN MID-TRAFFIC
+  bench.apb().abort();
+  bench.axis().forget();
+  bench.set_reset(true);
+  bench.run(1);
+  run_with_samples(bench, stand_in, kResetCycles - 2);
+  bench.run(1);
+  bench.set_reset(false);
+  bench.run(8);
+  if (!chain.program()) return false;
+  chain.enable(true);
+  bench.run(link.cycles(2.0));
+
+  // SOFT RESET IN MID-TRAFFIC
+  // The first and last of the 18 held cycles keep the normal samples, because the chain
+  // reset edges are not fixed to the cycle there.
+  bench.write(APD_CTRL, chain.control() | APD_CTRL_SOFT_RESET_MASK);
+  bench.run(1);
+  run_with_samples(bench, stand_in, kChainHeldCycles - 2);
+  bench.run(link.cycles(0.1));
+  Report::get().note("state after the soft reset: %s", state_name(link.poll()));
+
+  // RELINK
+  return link.run_until(APD_STATE_DATA_VALID, link.cycles(40.0)) &&
+         chain.collect(100, link.cycles(2.0));
+}
+
+}  // namespace
+
+void test_adc_in_reset(VerilatedContext* context, const TestSetup& setup) {
+  const int rand_seed = context->randSeed();
+  std::vector<uint64_t> reference;
+  reference.reserve(static_cast<size_t>(link_number("expected_cycles", 12e6)));
+  uint64_t reached_cycle[2] = {0, 0};
+
+  // Full-scale noise far off the IF for the hostile run, the same signal for the quiet one
+  SignalConfig hostile = setup.signal;
+  hostile.noise_rms = 8000.0;
+  hostile.cn0_dbhz = 90.0;
+  hostile.if_frequency = 41e6;
+  const std::vector<uint8_t> code = make_code(setup.code);
+
+  for (int run = 0; run < 2; ++run) {
+    // Same random initial state in both runs. A model can only join its context at time zero.
+    context->time(0);
+    context->randSeed(rand_seed);
+    TopBench bench(context, setup.signal, code, setup.seed);
+    SpeedGuard speed(bench);
+    bench.watchdog().arm(setup.max_cycles);
+    ChainDriver chain(bench, setup);
+    Link link(bench, chain, setup);
+    bench.axis().set_ready_probability(setup.ready_probability);
+    PinTrace trace;
+    trace.reference = &reference;
+    trace.recording = run == 0;
+    bench.set_monitor(&PinTrace::monitor, &trace);
+
+    const IfGenerator stand_in =
+        run == 0 ? bench.generator() : IfGenerator(hostile, code, setup.seed ^ 0x5a5aull);
+    const bool reached = reset_sequence(bench, chain, link, stand_in);
+    reached_cycle[run] = bench.cycle();
+    Report::get().note("%s samples in reset: DATA_VALID %s, %llu cycles", run ? "hostile" : "signal",
+                       reached ? "reached" : "not reached",
+                       static_cast<unsigned long long>(bench.cycle()));
+    if (!CHECK(reached, "DATA_VALID and 100 symbols not reached after the resets")) return;
+    if (run == 1) {
+      CHECK(!trace.differs, "output pins differ from cycle %llu on when adc_sample changes only "
+            "while a reset holds the front end",
+            static_cast<unsigned long long>(trace.first_difference));
+      CHECK(reached_cycle[0] == reached_cycle[1], "runs ended at cycles %llu and %llu",
+            static_cast<unsigned long long>(reached_cycle[0]),
+            static_cast<unsigned long long>(reached_cycle[1]));
+    }
+  }
 }
 
 }  // namespace apd

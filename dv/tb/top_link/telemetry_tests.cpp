@@ -178,4 +178,172 @@ void test_telemetry(VerilatedContext* context, const TestSetup& setup) {
         "mean Doppler %+.2f Hz off the stimulus", doppler_mean);
 }
 
+namespace {
+
+constexpr double kJitterReference[2][2] = {{48.7, 28.0}, {54.7, 8.0}};  // dB-Hz, 2φ deg rms
+constexpr double kConfidenceSigmas = 2.576;                            // two-sided 99 %
+constexpr uint64_t kEarlySnapshotCycles = 150;
+
+// 2φ jitter at the limits of the requirements, log-linear between the two stated points
+double jitter_limit_degrees(double cn0_dbhz) {
+  const double slope = (std::log10(kJitterReference[1][1]) - std::log10(kJitterReference[0][1])) /
+                       (kJitterReference[1][0] - kJitterReference[0][0]);
+  return std::pow(10.0, std::log10(kJitterReference[0][1]) +
+                            slope * (cn0_dbhz - kJitterReference[0][0]));
+}
+
+double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
+
+}  // namespace
+
+void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
+  TopBench bench(context, setup.signal, make_code(setup.code), setup.seed);
+  SpeedGuard speed(bench);
+  bench.watchdog().arm(setup.max_cycles);
+  ChainDriver chain(bench, setup);
+  Link link(bench, chain, setup);
+  bench.axis().set_ready_probability(1.0);
+  const SignalConfig& signal = setup.signal;
+  const double level = setup.measure_cn0;
+  if (!CHECK(level > 0.0 && setup.track_registers.ok(),
+             "telemetry level run needs +measure_cn0 and +track_registers")) {
+    return;
+  }
+
+  // LOCK AT 60 DB-HZ, THEN THE LEVEL UNDER TEST
+  if (!link.bring_up(link.cycles(40.0))) return;
+  if (!chain.apply_runtime(setup.track_registers)) return;
+  bench.generator().set_cn0(level);
+  bench.run(link.cycles(link_number("settle_ms", 10.0)));
+  const uint64_t track_stop = bench.cycle() + link.cycles(40.0);
+  while (link.poll() < APD_STATE_CARRIER_TRACK && bench.cycle() < track_stop) bench.run(512);
+  if (!CHECK(link.state() >= APD_STATE_CARRIER_TRACK,
+             "carrier tracking not reached at %.1f dB-Hz (state %s)", level,
+             state_name(link.state()))) {
+    return;
+  }
+  const uint32_t lock_len = bench.read(APD_CR_LOCK_LEN + APD_ACTIVE_OFFSET);
+  const unsigned verify_len = APD_GET(lock_len, APD_CR_LOCK_LEN_VERIFY_LEN);
+  const uint32_t hsym_rate = bench.read(APD_SS_HSYM_RATE + APD_ACTIVE_OFFSET);
+  const double symbol_rate = hsym_rate * (signal.sample_rate / 16.0) / 8589934592.0;
+  const double half_symbol_cycles = signal.sample_rate / (2.0 * signal.symbol_rate);
+  const uint64_t spacing = static_cast<uint64_t>(verify_len * half_symbol_cycles) + 977;
+  const unsigned count = static_cast<unsigned>(link_number("snapshots", 24));
+
+  // ESTIMATES, ONE PER LONG DUMP
+  std::vector<Sample> samples;
+  unsigned invalid = 0, ratio_wrong = 0, doppler_wrong = 0, phase_wrong = 0;
+  for (unsigned index = 0; index < count; ++index) {
+    // The Doppler input of an estimate is sampled up to 132 cycles before the tick edge, and
+    // the word changes at most once per half-symbol. A snapshot 150 cycles before the edge
+    // therefore holds the only other word the estimate can show.
+    bench.run(spacing);
+    bench.write(APD_CTRL, chain.control() | APD_CTRL_SNAPSHOT_MASK);
+    const uint64_t early_snapshot = bench.cycle();
+    const int32_t early_word = static_cast<int32_t>(bench.read(APD_CR_DOPPLER));
+    bench.run(early_snapshot + kEarlySnapshotCycles - kTickSyncCycles - bench.cycle());
+    const uint64_t edge = pulse_tick(bench);
+    const uint32_t ratio = bench.read(APD_TLM_RATIO);
+    const uint32_t doppler = bench.read(APD_TLM_DOPPLER);
+    const uint32_t phase = bench.read(APD_TLM_CODE_PHASE);
+    const int32_t word = static_cast<int32_t>(bench.read(APD_CR_DOPPLER));
+    const int16_t metric =
+        static_cast<int16_t>(APD_GET(bench.read(APD_CR_LOCK), APD_CR_LOCK_METRIC));
+
+    Sample sample;
+    sample.valid = APD_GET(phase, APD_TLM_CODE_PHASE_VALID) != 0;
+    sample.cn0 = q88(APD_GET(ratio, APD_TLM_RATIO_CN0));
+    sample.esn0 = q88(APD_GET(ratio, APD_TLM_RATIO_ESN0));
+    sample.doppler = static_cast<int32_t>(doppler) / 16.0;
+    sample.doppler_word_hz = word * kDopplerLsb;
+    sample.metric = metric / 32768.0;
+    sample.true_doppler =
+        signal.doppler + signal.doppler_rate * edge / signal.sample_rate - setup.if_offset;
+    const double expected_phase =
+        2.0 * true_chips(signal, static_cast<double>(edge) - kReplicaAgeCycles, setup.code.period);
+    sample.phase_error = std::remainder(APD_GET(phase, APD_TLM_CODE_PHASE_PHASE) - expected_phase,
+                                        2.0 * setup.code.period);
+
+    // ARITHMETIC AGAINST THE LOCK METRIC OF THE SAME SNAPSHOT
+    const double m = sample.metric;
+    if (sample.valid && m > 0.0 && m < 1.0) {
+      const double esn0 = esn0_of_metric(m);
+      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
+      const double slack = kArithmeticDb + 1.0 / 256.0;
+      if (std::fabs(sample.esn0 - esn0) > slack || std::fabs(sample.cn0 - cn0) > slack) {
+        ++ratio_wrong;
+        std::printf("estimate %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
+                    index, m, esn0, cn0, sample.esn0, sample.cn0);
+      }
+    }
+    if (std::fabs(sample.doppler - sample.doppler_word_hz) > kArithmeticHz &&
+        std::fabs(sample.doppler - early_word * kDopplerLsb) > kArithmeticHz) {
+      ++doppler_wrong;
+    }
+    if (std::fabs(sample.phase_error) > kPhaseToleranceHalfChips) ++phase_wrong;
+    std::printf("estimate %u: valid %d C/N0 %.3f Es/N0 %.3f (m %.4f) Doppler %.2f Hz (true %.2f) "
+                "phase error %.2f half-chips, state %s\n",
+                index, sample.valid ? 1 : 0, sample.cn0, sample.esn0, m, sample.doppler,
+                sample.true_doppler, sample.phase_error, state_name(link.poll()));
+    if (sample.valid) {
+      samples.push_back(sample);
+    } else {
+      ++invalid;
+    }
+  }
+  std::fflush(stdout);
+  if (!CHECK(samples.size() >= 2, "only %zu valid estimates", samples.size())) return;
+
+  // STATISTICS AGAINST THE STIMULUS
+  const double n = static_cast<double>(samples.size());
+  double esn0_sum = 0.0, esn0_square = 0.0, cn0_sum = 0.0;
+  double doppler_sum = 0.0, doppler_square = 0.0, phase_sum = 0.0;
+  for (const Sample& sample : samples) {
+    esn0_sum += sample.esn0;
+    esn0_square += sample.esn0 * sample.esn0;
+    cn0_sum += sample.cn0;
+    const double error = sample.doppler - sample.true_doppler;
+    doppler_sum += error;
+    doppler_square += error * error;
+    phase_sum += sample.phase_error;
+  }
+  const double true_esn0 = es_n0_db(level, signal.symbol_rate);
+  const double snr = std::pow(10.0, true_esn0 / 10.0);
+  const double true_m = snr / (2.0 + snr);
+  const double stated_spread = 4.34 / (true_m * (1.0 - true_m) * std::sqrt(verify_len));
+  const double esn0_mean = esn0_sum / n;
+  const double spread = std::sqrt(std::max(0.0, (esn0_square - n * esn0_mean * esn0_mean) /
+                                                    (n - 1.0)));
+  const double margin = kConfidenceSigmas * stated_spread / std::sqrt(n);
+
+  // The estimate reads low by E[cos 2φ] of the carrier jitter and by the losses ahead of the
+  // arms. We allow the jitter at the requirement's limit and the 0.3 dB implementation loss.
+  const double jitter = jitter_limit_degrees(level) * M_PI / 180.0;
+  const double jitter_db = true_esn0 - esn0_of_metric(true_m * std::exp(-jitter * jitter / 2.0));
+  const double allowed_low = jitter_db + kImplementationLossDb + margin;
+  const double esn0_error = esn0_mean - true_esn0;
+  const double cn0_error = cn0_sum / n - level;
+  const double doppler_mean = doppler_sum / n;
+  const double doppler_spread =
+      std::sqrt(std::max(0.0, doppler_square / n - doppler_mean * doppler_mean));
+  Report::get().note("telemetry at %.1f dB-Hz over %zu estimates of %u half-symbols (%u not "
+                     "valid): Es/N0 error %+.3f dB, C/N0 error %+.3f dB (allowed -%.2f to +%.2f), "
+                     "Es/N0 spread %.3f dB (stated %.3f)",
+                     level, samples.size(), verify_len, invalid, esn0_error, cn0_error,
+                     allowed_low, margin, spread, stated_spread);
+  Report::get().note("Doppler error %+.2f Hz (rms spread %.2f Hz), code phase error %+.2f "
+                     "half-chips", doppler_mean, doppler_spread, phase_sum / n);
+  CHECK(invalid <= count / 8, "%u of %u estimates not valid at %.1f dB-Hz", invalid, count, level);
+  CHECK(ratio_wrong == 0, "%u estimates disagree with the lock metric", ratio_wrong);
+  CHECK(doppler_wrong == 0, "%u estimates disagree with the Doppler word", doppler_wrong);
+  CHECK(phase_wrong == 0, "%u code phase estimates more than %.1f half-chips off", phase_wrong,
+        kPhaseToleranceHalfChips);
+  CHECK(esn0_error <= margin && esn0_error >= -allowed_low, "mean Es/N0 %+.3f dB off the stimulus",
+        esn0_error);
+  CHECK(cn0_error <= margin + kArithmeticDb && cn0_error >= -allowed_low - kArithmeticDb,
+        "mean C/N0 %+.3f dB off the stimulus", cn0_error);
+  CHECK(std::fabs(doppler_mean) <= kConfidenceSigmas * doppler_spread / std::sqrt(n) + kArithmeticHz,
+        "mean Doppler %+.2f Hz off the stimulus", doppler_mean);
+}
+
 }  // namespace apd
