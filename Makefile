@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab formal synth tb run mutants release clean
+.PHONY: all lint test elab formal synth tb run mutants release coverage clean
 
 all: lint test elab
 
@@ -34,6 +34,10 @@ synth:
 # TESTS
 test:
 	dv/run_tests.sh $(BUILD)
+
+# COVERAGE (line and branch coverage of rtl/ and the cover points, tests in dv/coverage/tests.txt)
+coverage:
+	JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage
 
 # RELEASE RUNS (dv/tb/*/release.txt, too long for the per-landing CI)
 release:

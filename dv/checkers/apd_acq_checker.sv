@@ -120,6 +120,31 @@ module apd_acq_checker
         status.threshold
     );
 
+  // COVER
+  c_training_dwell :
+  cover property (training && dwell_open);
+
+  c_detect :
+  cover property (detect);
+
+  c_back_to_back_segments :
+  cover property (replay_end && pending);
+
+  c_delay_slew :
+  cover property (slew.valid && !slew_busy && !slew.advance);
+
+  c_recentre_advance :
+  cover property (slew.valid && !slew_busy && slew.advance);
+
+  c_block_slew :
+  cover property (slew.valid && !slew_busy && (slew.count == 13'd4096));
+
+  c_rate_bin_stepped :
+  cover property (rate_bin != '0);
+
+  c_search_wrap :
+  cover property (status.wrap_count != '0);
+
 endmodule
 
 // Bound assertions of one energy lane.

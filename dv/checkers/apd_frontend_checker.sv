@@ -202,6 +202,22 @@ module apd_frontend_checker
       state_idle
   ) |-> !frontend_supervisor_settled);
 
+  // COVER
+  c_settled :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(frontend_supervisor_settled));
+
+  c_vga_at_top :
+  cover property (@(posedge clk) disable iff (!rst_n) frontend_vga_gain == '1);
+
+  c_vga_at_bottom :
+  cover property (@(posedge clk) disable iff (!rst_n) frontend_vga_gain == '0);
+
+  c_vga_frozen :
+  cover property (@(posedge clk) disable iff (!rst_n) vga_freeze && !state_idle);
+
+  c_doppler_input :
+  cover property (@(posedge clk) disable iff (!rst_n) carrier_frontend_doppler != '0);
+
 endmodule
 
 bind apd_frontend apd_frontend_checker u_apd_frontend_checker (

@@ -2,6 +2,11 @@
 module apd_hostif_checker
   import apd_pkg::*;
   import apd_hostif_pkg::cfg_set_t;
+  import apd_hostif_pkg::RegIrqStatus;
+  import apd_hostif_pkg::RegIrqEnable;
+  import apd_hostif_pkg::RegCtrl;
+  import apd_hostif_pkg::CtrlEnable;
+  import apd_hostif_pkg::CtrlSoftReset;
   import apd_hostif_map_pkg::StructuralMask;
 #(
     parameter int unsigned FifoDepth = 16,
@@ -32,6 +37,16 @@ module apd_hostif_checker
     input logic      [     IrqCauses-1:0] irq_status,
     input logic      [     IrqCauses-1:0] irq_enable,
     input logic                           irq,
+    input logic      [     IrqCauses-1:0] cause_new,
+    // REGISTER WRITES AND EVENTS
+    input logic                           regs_write,
+    input logic      [  ApbAddrWidth-1:0] regs_addr,
+    input logic      [  ApbDataWidth-1:0] regs_bits,
+    input logic      [  ApbDataWidth-1:0] regs_merged,
+    input logic                           overflow,
+    input logic                           count_clear,
+    input logic                           snapshot_write,
+    input logic                           tick_rise,
     // APPLY
     input logic                           apply,
     input logic                           apply_error,
@@ -184,36 +199,92 @@ module apd_hostif_checker
   c_flush_with_beat :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_flush && axis_tvalid);
 
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) overflow);
+
+  c_full_push_and_pop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (fifo_count == FifoCountWidth'(FifoDepth)) && fifo_push && fifo_pop);
+
+  c_wait_state :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && !apb_pready);
+
+  c_access_in_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_pready && !chain_rst_n);
+
+  c_slave_error :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr);
+
+  c_apply_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) apply_error);
+
+  c_structural_apply_in_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    apply && !apply_error && (state == RxIdle) && (((shadow ^ active) & StructuralMask) != '0));
+
+  c_runtime_apply_outside_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) apply && !apply_error && (state != RxIdle));
+
+  c_clear_with_new_cause :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_write && (regs_addr == RegIrqStatus) && ((regs_bits[IrqCauses-1:0] & cause_new) != '0));
+
+  c_enable_write_with_new_cause :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_write && (regs_addr == RegIrqEnable) && (cause_new != '0));
+
+  c_count_clear_with_event :
+  cover property (@(posedge clk) disable iff (!rst_n) count_clear && (fifo_push || overflow));
+
+  c_snapshot_with_tick :
+  cover property (@(posedge clk) disable iff (!rst_n) snapshot_write && tick_rise);
+
+  c_disable_with_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_write && (regs_addr == RegCtrl) && regs_bits[CtrlSoftReset] && !regs_merged[CtrlEnable]);
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq);
+
 endmodule
 
 bind apd_hostif apd_hostif_checker #(
-    .FifoDepth(FifoDepth),
-    .IrqCauses(IrqCauses)
+    .FifoDepth(apd_hostif_pkg::FifoDepth),
+    .IrqCauses(apd_hostif_pkg::IrqCauses)
 ) u_apd_hostif_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .chain_rst_n(chain_rst_n),
-    .apb_paddr  (apb_paddr),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .axis_tvalid(axis_tvalid),
-    .axis_tready(axis_tready),
-    .axis_tdata (axis_tdata),
-    .fifo_push  (u_stream.push),
-    .fifo_pop   (u_stream.pop),
-    .fifo_flush (u_stream.control_stream_flush),
-    .fifo_count (u_stream.count_q),
-    .irq_status (u_control.irq_status_q),
-    .irq_enable (u_control.irq_enable_q),
-    .irq        (irq),
-    .apply      (apb_config_apply),
-    .apply_error(config_irq_apply_error),
-    .state      (supervisor_hostif_status.state),
-    .shadow     (u_config.shadow_q),
-    .active     (u_config.active_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .chain_rst_n   (chain_rst_n),
+    .apb_paddr     (apb_paddr),
+    .apb_psel      (apb_psel),
+    .apb_penable   (apb_penable),
+    .apb_pwrite    (apb_pwrite),
+    .apb_pwdata    (apb_pwdata),
+    .apb_pstrb     (apb_pstrb),
+    .apb_pready    (apb_pready),
+    .apb_pslverr   (apb_pslverr),
+    .axis_tvalid   (axis_tvalid),
+    .axis_tready   (axis_tready),
+    .axis_tdata    (axis_tdata),
+    .fifo_push     (u_stream.push),
+    .fifo_pop      (u_stream.pop),
+    .fifo_flush    (u_stream.control_stream_flush),
+    .fifo_count    (u_stream.count_q),
+    .irq_status    (u_control.irq_status_q),
+    .irq_enable    (u_control.irq_enable_q),
+    .irq           (irq),
+    .cause_new     (u_control.cause_new),
+    .regs_write    (u_control.apb_regs_write),
+    .regs_addr     (u_control.apb_regs_addr),
+    .regs_bits     (u_control.apb_regs_bits),
+    .regs_merged   (u_control.apb_regs_merged),
+    .overflow      (u_stream.stream_control_overflow),
+    .count_clear   (u_control.count_clear),
+    .snapshot_write(u_control.snapshot_write),
+    .tick_rise     (u_control.tick_rise),
+    .apply         (apb_config_apply),
+    .apply_error   (config_irq_apply_error),
+    .state         (supervisor_hostif_status.state),
+    .shadow        (u_config.shadow_q),
+    .active        (u_config.active_q)
 );

@@ -211,6 +211,63 @@ module apd_supervisor_checker
   c_fast_complete :
   cover property (@(posedge clk) disable iff (!rst_n) fast_prev_q && (state == RxCarrierTrack));
 
+  // Every state and the ways back
+  c_agc_settle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxAgcSettle);
+
+  c_pn_search :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxPnSearch);
+
+  c_pn_verify :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxPnVerify);
+
+  c_code_pullin :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxCodePullin);
+
+  c_carrier_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxCarrierSweep);
+
+  c_carrier_verify :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxCarrierVerify);
+
+  c_carrier_track :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxCarrierTrack);
+
+  c_symbol_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) state == RxSymbolSync);
+
+  c_disable_in_data_valid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxDataValid) && (state == RxIdle));
+
+  c_dropout_in_data_valid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxDataValid) && supervisor_hostif_status.dropout);
+
+  c_pn_verify_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxPnVerify) && (state == RxPnSearch));
+
+  c_pn_loss_after_pullin :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q >= RxCodePullin) && (state == RxPnSearch));
+
+  c_carrier_verify_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxCarrierVerify) && (state == RxCarrierSweep));
+
+  c_carrier_loss_in_track :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q >= RxCarrierTrack) && (state == RxCarrierSweep));
+
+  c_symbol_sync_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxSymbolSync) && supervisor_hostif_status.timeout);
+
+  c_sweep_without_transitions :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (state_prev_q == RxCodePullin) && (state == RxCarrierSweep) && events.timing_no_transition);
+
 endmodule
 
 bind apd_supervisor apd_supervisor_checker u_apd_supervisor_checker (
