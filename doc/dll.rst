@@ -6,10 +6,10 @@ pull-in on. Dedicated early and late complex correlators integrate the
 baseband sample against the early and late chips over each half-symbol. A
 normalized early-minus-late power discriminator feeds a second-order loop
 filter whose output is a code-rate offset for the code NCO. The loop is wide
-and unaided during pull-in and the carrier sweep, and narrow and carrier-aided
-once the carrier is tracked. The discriminator and the loop filter run once
-per half-symbol, at least 770 cycles apart at 216 ksym/s, so they are
-sequential and share one adder and one divider.
+and unaided during pull-in and the carrier sweep. Once the carrier is tracked
+it is carrier-aided, and it narrows in steps after a hold. The discriminator
+and the loop filter run once per half-symbol, at least 770 cycles apart at
+216 ksym/s, so they are sequential and share one adder and one divider.
 
 ==================  ====================================================
 Module              Contents
@@ -17,7 +17,7 @@ Module              Contents
 ``apd_dll``         mode decode, configuration, status, update timing
 ``apd_dll_corr``    early and late correlators, 48-sample cut, powers
 ``apd_dll_disc``    normalizing shift-subtract divider
-``apd_dll_filter``  loop filter, aiding, settle detector
+``apd_dll_filter``  loop filter, gears, aiding, coast load, settle detector
 ``apd_dll_pkg``     local types and constants
 ==================  ====================================================
 
@@ -64,18 +64,20 @@ Modes
 
 The mode follows the receive state.
 
-=====================================  ==========  =======================================
+=====================================  ==========  ====================================================
 State                                  Mode        Behaviour
-=====================================  ==========  =======================================
+=====================================  ==========  ====================================================
 IDLE to PN_VERIFY                      off         all cleared, outputs zero
+PN_VERIFY with ``fast_reacq`` set      coast       as off, but the integrator drives the loop
 CODE_PULLIN to CARRIER_VERIFY          pull        48-sample cut, pull gains, no aiding
-CARRIER_TRACK to DATA_VALID            track       full half-symbol, track gains, aided
-=====================================  ==========  =======================================
+CARRIER_TRACK to DATA_VALID            track       full half-symbol, aided, track gains after the hold
+=====================================  ==========  ====================================================
 
 In the off mode the correlators, powers, integrator, aiding state, settle
 detector and outputs are held at zero, from the cycle after the state is seen.
 An update still in progress is dropped. The integrator thus starts at zero at
 pull-in, because the acquisition bin already carries the acquisition rate.
+The coast mode is described under Fast reacquisition.
 
 Correlators
 -----------
@@ -180,6 +182,51 @@ half-symbol time, its coefficients per update are
 with Kd in 2^-15 units per half-chip, which gives ``wn = sqrt(K2) / Th`` and
 ``zeta = K1 / (2 sqrt(K2))``.
 
+Narrowing
+~~~~~~~~~
+
+Right after pull-in the loop still carries part of the rate error in its
+proportional term, and the integrator takes that share over slowly. The share
+decays with the slower of two time constants: 2 / K1 updates while the loop is
+underdamped, and 2^(pull_kp_shift - pull_ki_shift) updates once a strong
+signal overdamps it. At the design gains both are close to 16,400 updates
+(38 ms) from 51.3 dB-Hz up. The track gains divide K1 by 8, so a share that is
+still there when the loop narrows needs eight times the phase error, and the
+narrow integrator takes 2^18 updates to remove it. The share cannot be
+measured in time either, because a mean of D good to 0.1 chip/s of
+proportional rate takes about 10^6 updates at 51.3 dB-Hz.
+
+The integrator also carries rate noise of its own, roughly the phase jitter
+times wn, or 0.5 to 1 chip/s rms with the pull gains at 51.3 dB-Hz. A single step to the track gains, whose wn
+is 11 times lower, turns that noise into a code error of about 0.1 chip that
+lasts for several hundred ms. We therefore hold the pull gains first and then
+narrow in gears that halve K1 and quarter K2, which keeps zeta, so that each
+gear starts from rate noise that its own bandwidth can follow.
+
+* ``H = 2^clamp(pull_kp_shift - pull_ki_shift + 2, 0, 20)`` updates, four
+  time constants of the pull-in loop.
+* Every update in pull mode, and every update in track mode before H updates
+  have been made since the last off mode, uses the pull gains.
+* The other track updates are counted by a ladder count L, which starts at 0
+  and is cleared by every pull update and by the off mode. An update with L
+  earlier counted updates uses gear ``g = floor(log2(floor(L / H) + 2))``.
+* Gear g uses ``kp = pull_kp_shift - g`` while that is above
+  ``track_kp_shift`` and ``track_kp_shift`` after, and
+  ``ki = pull_ki_shift - 2 g`` while that is above ``track_ki_shift`` and
+  ``track_ki_shift`` after.
+
+Gear g therefore lasts 2^g H updates, which is four time constants of that
+gear. At the design gains H is 65,536 updates (151 ms at 216 ksym/s), and the
+gears are (28, 13), (27, 11), (26, 9) and then the track gains (26, 8), which
+are reached 2.27 s after pull-in. About 3% of the pull-in share is left at
+51.3 dB-Hz when the first gear starts, 2% at higher C/N0 and 17% at
+48.3 dB-Hz, where the carrier sweep usually takes longer than the hold. At
+other symbol rates H follows the integral shift and stays near 150 to 200 ms.
+The count of H is cleared only in the off mode, so after a carrier loss and
+relock the ladder starts again from gear 1. The gains of an update are taken
+at its close. Aiding engages and folds by mode, as described below, whatever
+the gear.
+
 Aiding
 ~~~~~~
 
@@ -235,6 +282,44 @@ brings the rms near 0.05 at the design point. Note that a normalized
 discriminator also averages to zero when the code is lost, so this flag says
 that the loop transient has ended. Loss of the code is detected by the
 acquisition hold-in.
+
+Fast reacquisition
+------------------
+
+In a fast pass the supervisor returns to PN_VERIFY with ``fast_reacq`` set.
+The code NCO keeps the acquisition bin of its last sample and runs on the
+smoothed loop rate, which is the integrator with the last aiding term folded
+in. The proportional term of the last update is left out.
+
+* While the state is PN_VERIFY with ``fast_reacq`` set (coast mode), the unit
+  is off as above, except for the integrator and the loop output. In every
+  cycle it sets ``I = sat48(I + aid * 2^12)``, ``dll_codegen_loop = I[47:12]``
+  of the new value and ``aid = 0``. Both outputs change at the same edge, so a
+  sample sees either the last update or the coast value.
+* The fold takes effect in the first coast cycle. In later cycles the aiding
+  term is zero and nothing changes.
+* CODE_PULLIN then starts from that integrator. Aiding restarts from zero. The
+  first update primes the Doppler average again, and the first track update
+  engages aiding with a new reference.
+
+When ``coast`` falls, the loop output still holds the integrator share, and
+the code rate changes only at the first pull-in update, by its proportional
+and integral terms. A fast verify that fails enters PN_SEARCH, whose off mode
+clears everything. The hold and the ladder count again from the start of
+pull-in, because the phase pull-in after the verify slew can leave a rate
+excursion of its own.
+
+We chose the integrator share because the proportional term is noise with the
+pull gains, which stay in use for the 151 ms gear hold after CARRIER_TRACK. On
+the top_link bench at 60 dB-Hz the total rate had an rms of 84 chip/s against
+a code Doppler of 3.67 chip/s, and a coast at the total rate of the last
+sample held between 25 and 65 chip/s in magnitude. CODE_PULLIN of the fast pass then took 5.9 ms
+against 3.6 ms for a full pass from the acquisition bin
+(``top_link.link_fast_reacq``). With the integrator share the same test
+coasts at 2.11 chip/s, while the total rate at the last locked probe read
+-57.2 chip/s. Its CODE_PULLIN still takes 5.9 ms. With a print of the
+RX_EVENTS probes added to that test, ``code_settled`` was first seen 0.15 ms
+after the entry, so the state waits for ``timing_settled``.
 
 Status
 ------
@@ -323,9 +408,18 @@ depend on N. The integral shifts grow by log2(N / 48.2) rounded, since K2 /
 Th^2 falls with N (at 10 ksym/s, ``pull_ki_shift`` = 19).
 
 The pull-in loop follows 500 Hz/s of Doppler rate (0.73 chip/s^2 of code
-Doppler rate at 3.08 Mchip/s) with a steady error of 6e-4 chip. The pull-in
-range is set by the acquisition bins, which leave at most a quarter chip of
-slip per dwell.
+Doppler rate at 3.08 Mchip/s) with a steady error of 6e-4 chip.
+
+The integrator takes a rate up far too slowly to help pull-in, so the
+proportional term alone must hold the code rate error left by the acquisition
+bin. It can do so within about half a half-chip of phase error, which is
+``0.5 K1 / N`` half-chip per sample, or about 12 chip/s at 51.3 dB-Hz and
+60 chip/s at 60 dB-Hz. The bins must bring the residual inside that range. The
+design-point dwell (15,000 segments) leaves at most 7.2 chip/s. A short dwell
+with a single bin does not: at 60 kHz and 5 Mchip/s the residual is
+143 chip/s, and in a single run of the dll_smoke bench at 60 dB-Hz with no
+bin (not in the test list) the code slipped at about 100 chip/s from the start
+of pull-in.
 
 Verification notes
 ------------------
@@ -334,10 +428,13 @@ The bound checker ``dv/checkers/apd_dll_checker.sv`` recomputes each update from
 D, the Doppler word, the mode and the gains with its own arithmetic and checks
 both outputs and the integrator. At aiding engagement and at each fold two
 concurrent assertions check that ``loop + aid`` moved by no more than the
-loop-filter terms of that update and that the aiding term is zero. It checks that both outputs are zero
-whenever the mode has been off for a cycle, that the discriminator is done
-before every commit, that no half-symbol closes while an update runs, and that
-no piece reaches the power stage while it is busy.
+loop-filter terms of that update and that the aiding term is zero. It keeps
+its own counts for the hold and the gears. It checks that both outputs are
+zero whenever the mode has been off for a cycle, that after every coast cycle
+the loop output is the integrator share and the aiding term is zero,
+that the discriminator is done before every commit, that no half-symbol closes
+while an update runs, and that no piece reaches the power stage while it is
+busy.
 
 The testbench ``dv/tb/dll_smoke`` closes the loop through ``apd_codegen``. It
 builds a Bi-phase-L, Gold-coded baseband with rectangular chips and white noise
@@ -346,7 +443,12 @@ gains, and drives the Doppler word as a locked carrier loop would. The word
 follows the signal from CARRIER_VERIFY on, which the bench enters 2.5 ms
 before CARRIER_TRACK, and it can carry white noise that changes once per
 half-symbol (``+word_noise``, Hz rms) in place of the carrier loop's
-proportional term. Every replica sample is compared with a C++ model of the
+proportional term. A fast pass (``+fast_at``) enters PN_VERIFY with
+``fast_reacq`` and ``coast`` set, removes the signal for the coast, and then
+runs CODE_PULLIN, CARRIER_VERIFY and CARRIER_TRACK again. The bench checks
+that the coast runs at the bin plus the integrator and aiding terms that the
+unit showed before it, and that the first sample after the coast uses exactly
+that rate. Every replica sample is compared with a C++ model of the
 code NCO, the chips and the shaped value, and every discriminator with a C++ model of the correlators and
 the divider. It also checks that the loop output changes only 101 cycles after
 a strobe. The code error is the received code position minus the replica
@@ -357,9 +459,10 @@ Test                 Condition                                        Code error
 ===================  ===============================================  ==========================  ==================
 pullin_55            55 dB-Hz, 10 kHz, no bin, 0.25 chip start        mean 0.003, rms 0.005 chip  14.60, 14.67 chip/s
 cut_10k              10 ksym/s, 30 kHz residual carrier, ki = 19      mean -0.007, rms 0.009      14.22, 14.67
-aided_ramp           500 Hz/s, track at 50 ms, carrier loss at 80 ms  mean -0.037, rms 0.038      29.76, 29.41
-aid_noisy_word       word noise 2 kHz rms, track at 30 ms             mean 0.008, rms 0.008       1.46, 1.54
-aid_pullin_residual  bin 2 chip/s off, track at 30 ms (xfail)         mean -0.069, rms 0.070      2.10, 1.56
+aided_ramp           500 Hz/s, track at 50 ms, carrier loss at 80 ms  mean -0.033, rms 0.034      30.03, 29.41
+aid_noisy_word       word noise 2 kHz rms, track at 30 ms             mean 0.004, rms 0.013       1.71, 1.54
+aid_pullin_residual  bin 2 chip/s off, track at 30 ms, 0.3 s          mean -0.002, rms 0.006      1.50, 1.64
+fast_reacq           fast pass with a 2 ms coast at 60 ms             mean 0.021, rms 0.022       1.31, 1.55
 pn_loss              PN loss in track                                 outputs zero from the loss
 pullin_5m            5 Mchip/s, -20 kHz                               mean 0.014, rms 0.035       -46.78, -47.62
 pullin_500k          0.5 Mchip/s, 54.7 dB-Hz, 30 kHz                  mean -0.003, rms 0.010      8.48, 7.14
@@ -367,23 +470,65 @@ pullin_500k          0.5 Mchip/s, 54.7 dB-Hz, 30 kHz                  mean -0.00
 
 The unit bench ``dv/tb/dll`` compares the outputs and the settle flag with a
 C++ model in every cycle, and its ``settle_len_zero`` case checks that a
-``settle_len`` of 0 acts as 1.
+``settle_len`` of 0 acts as 1. Its ``gear_hold`` case uses pull gains (24, 21)
+and track gains (21, 15), so that the hold (32 updates), gears (23, 19) and (22, 17), the track gains
+and a restart of the ladder after a carrier loss fall within 420,000 cycles. Its
+``fast_reacq`` case runs a fast pass out of aided track against the code
+generator model. It checks that the coast rate equals the bin plus the
+integrator and aiding terms read from the unit before the pass, and that the
+first sample after the coast continues at that rate. A copy of the design whose
+coast keeps the last loop output (row m32 of ``dv/mutants/mutants.tsv``) fails
+this case.
 
-In aided_ramp the largest code error within 10 ms of either switch was 0.037
-chip, and in pn_loss 0.047 chip. Seven tests pass with every checker assertion
-on. With the aiding reference taken from a single word, aid_noisy_word fails
+In aided_ramp the largest code error within 10 ms of either switch was 0.028
+chip, in pn_loss 0.047 chip and in fast_reacq 0.010 chip. In fast_reacq the
+coast ran at 2.04 chip/s against a true 1.51 chip/s, and the rate step when
+the coast ended was 0. All nine tests pass with every
+checker assertion on. With the aiding reference taken from a single word, aid_noisy_word fails
 (mean error 0.13 chip, 1.6 chip/s of rate error on seed 27, and 0.21 chip on
 seed 28).
 
-aid_pullin_residual is a known issue and is marked xfail. The code Doppler that
-the pull-in loop still carries in its proportional term when the loop narrows
-is not in the integrator, because the settle detector reacts within about
-0.3 ms while the pull-in integrator takes up a rate step with a time constant
-near 2^(kp - ki) updates (38 ms at the design gains). The track gains leave
-7/8 of that share out, so the code drifts until the track loop has built up a
-static error. Exact bins do not avoid it. The phase pull-in from a 0.3
-half-chip start leaves a rate excursion of a few chip/s in the integrator, and
-aid_noisy_word with that start (seed 27) ended at a mean error of -0.17 chip. The tests use ideal rectangular chips, so at 5 Mchip/s (25/6
+aid_pullin_residual starts 0.3 half-chip off with a bin 2 chip/s off, enters
+track after 30 ms and runs into the first gear at 151 ms. With a single step
+to the track gains at 30 ms it failed (mean error -0.069 chip, 2.10 against
+1.56 chip/s). fast_reacq drops PN lock in track, coasts for 2 ms without
+signal and pulls in again from the integrator.
+
+Code error at the design point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the code error on the dll_smoke bench at 51.3 dB-Hz with the
+reset values, aided, with an exact bin, an aligned start and track from
+30 ms. The runs take 1.3 s of simulated time, so they are the release runs
+``dll_smoke.design_point_3m08`` and ``design_point_5m`` of ``make release``.
+The loss is that of the prompt of rectangular chips,
+``-20 log10(1 - mean |e|)`` over each 100 ms window.
+
+=================  ===============  ====================  ====================
+Time after start   Gains            3.08 Mchip/s          5 Mchip/s
+=================  ===============  ====================  ====================
+0 to 0.15 s        pull (hold)      0.13 to 0.28 dB       0.09 to 0.17 dB
+0.15 to 0.45 s     gear 1           0.17 to 0.55 dB       0.12 to 0.26 dB
+0.45 to 1.06 s     gear 2           0.07 to 0.28 dB       0.04 to 0.11 dB
+1.06 to 1.3 s      gear 3           0.15 to 0.20 dB       not run
+=================  ===============  ====================  ====================
+
+The 5 Mchip/s run was stopped at 0.7 s. At 3.08 Mchip/s the last 200 ms had a
+mean error of 0.019 chip and an rms of 0.0048 chip about it, a loss of
+0.16 dB. Within every window the error moves by only 0.002 to 0.008 chip rms,
+while the window means wander between -0.03 and +0.06 chip over hundreds of
+ms. Loop noise alone would give about 0.018 chip rms with the pull gains and
+0.006 chip with the track gains, and it would not hold an offset that long. We
+think the offset comes from the bench: with unfiltered chips at 6.76 samples
+per chip (close to 27/4) the discriminator is a staircase with steps near
+0.037 chip, and the loop can rest anywhere on a step. The front-end filter of
+the chain rounds the chip edges and removes the staircase. This was not
+checked with band-limited chips, and the track gains themselves (reached at
+2.27 s) were not measured. With a single step to the track gains at 151 ms
+(seed 31) the mean error was 0.11 chip and the loss 1.05 dB over 0.2 to
+0.4 s, because the step froze the rate noise of the wide integrator.
+
+The tests use ideal rectangular chips, so at 5 Mchip/s (25/6
 samples per chip) the error wanders by a few hundredths of a chip as the chip
 edges move across the sample grid. The statistics at 48.3 dB-Hz and the
 front-end filter are left to the tracking subsystem tests.
