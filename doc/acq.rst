@@ -681,7 +681,7 @@ for a strong signal, as in the 60 dB-Hz top-level tests.
      - 10
      - 10
    * - ``holdin_mult``
-     - 257 (1.004)
+     - 254 (0.992)
      - 320 (1.25)
 
 We chose these values as follows.
@@ -694,7 +694,19 @@ We chose these values as follows.
   3 dB data transitions) and 0.1 dB of requantization leave -12.8 dB. With
   N = 15,000 (34.6 ms) and the threshold for 1 % false alarms per dwell over
   the 2046 distinct cells of the code, a Gaussian estimate gives a detection
-  probability per dwell of about 0.97. This is an estimate, not a measurement.
+  probability per dwell of about 0.97. The double-precision model of the
+  engine gives much less. With 60 kHz of carrier and a quarter bin of code
+  Doppler it detected in 161 of 200 dwells, 0.805 (95 % interval 0.745 to
+  0.854), and in 27 of a further 40 with another seed. With no carrier or
+  code Doppler it detected in 77 of 100 (0.68 to 0.84), so the shortfall is
+  not in the Doppler terms::
+
+      build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt \
+          +model_only +enables=4 +dwells_per_enable=50 +seed=9604
+
+  The model leaves out requantization and front-end band-limiting, so the
+  engine is expected to do slightly worse. We have not found which loss the estimate
+  understates.
 - ``thresh_mult`` for both columns is the 1 % entry of the analytic table for
   2046 cells that ``dv/tb/acq_stats`` computes (``+analytic``). That table is
   known to be high for short dwells, so the strong-signal rate at N = 256 is
@@ -703,8 +715,8 @@ We chose these values as follows.
   rail after the shift. The noise mean per segment is then about 920, so F is
   about 1.4e7 at N = 15,000, far above the 10^5 that the threshold resolution
   needs, and no cell comes near 2^32. No energy shift is needed.
-- Verify passes with a probability of about 0.997 at 0.97 per dwell. A noise
-  peak passes verify with a probability near 10^-9, because the five window
+- Verify (2 of 3) passes with a probability of about 0.90 at 0.8 per dwell.
+  A noise peak passes verify with a probability near 10^-9, because the five window
   cells cross at about 5e-6 per dwell each.
 - Two missed hold-in dwells (69 ms) drop PN lock. A dropout of a few
   milliseconds removes less than 10 % of the signal energy of one hold-in
@@ -717,12 +729,24 @@ We chose these values as follows.
   21 bins.
 - 2046 half-chips fit in one block.
 - ``holdin_shift`` = 10 gives the despread prompt (sample times the shaped chip
-  over 8) the same requantized noise level as the samples. ``holdin_mult`` =
-  257 assumes that the noise mean of H is 0.968 F (the in-band power fraction
-  of the shaped chip at 3.08 Mchip/s) and that the signal adds 7.3 % at
-  48.3 dB-Hz. The threshold then sits about 4.4 standard deviations from both.
-  Note that this ratio has not been measured, and that an error of 1 % in it
-  moves the margin by 1.3 standard deviations.
+  over 8) the same requantized noise level as the samples. The shaped replica
+  passes only the in-band part of the noise that the plain search replica
+  collects, so the noise mean of H is below F. From the front-end impulse
+  response and the replica rule of ``rtl/codegen/gen_shaped.py`` with white
+  ADC noise and random chips we computed 0.969 F. With a perfect prompt the
+  signal adds about 7.1 % of F at 48.3 dB-Hz, and the standard deviation of
+  H over one dwell is 0.8 % of F for independent pieces.
+- ``holdin_mult`` = 254 puts T_h at 0.992 F. The first value, 257 (1.004),
+  assumed a perfect prompt. We traced two top-level runs of the 2 kHz
+  design-point signal with a print added to a copy of the hold-in block (no
+  make target gives these figures). With the signal removed on
+  the entry into CODE_PULLIN, three dwells gave H = 0.956 F each, 1.3 % below
+  the computed ratio. With the signal present, two dwells gave 1.015 F and
+  1.018 F, because the code loop in pull-in leaves the prompt about 1.8 dB
+  below the ideal. At 0.992 F the threshold sits about 4.5 standard
+  deviations above the noise and 3 below that signal level. The dwells
+  varied much less than the independent-piece figure, which we have not
+  explained.
 - The strong-signal column keeps the settings with which the first top-level
   runs acquired at 60 dB-Hz. There the peak cell stood about 1.6 times above
   the floor, and 1.25 for hold-in gives 3e-5 false holds per dwell with noise
@@ -1102,6 +1126,38 @@ The top-level tests program the strong-signal column (N = 256,
 ``thresh_mult`` = 87585), and ``top_chain_60dbhz`` reaches DATA_VALID with it.
 The false-alarm and detection statistics are in the section on false alarms
 and detection above.
+
+Design point at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release list of ``dv/tb/top`` runs the whole chain on the register reset
+values with only ``CTRL.ENABLE`` written (``make release``). None of these runs
+fits the test budget of ``make test``, because four dwells of 34.6 ms
+(training, search and two verify dwells) come before CODE_PULLIN, which is
+46 million cycles or about 6.5 minutes at 118,000 cycles/s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Signal at 48.3 dB-Hz, 500 Hz/s
+     - Result
+   * - ``top_design_point_48dbhz``
+     - 40 kHz (58.7 chip/s), detected in bin +3 (17 chip/s left)
+     - CODE_PULLIN at 381 ms and PN lock lost at 455 ms, both with
+       ``holdin_mult`` = 257 and with 254 (known issue)
+   * - ``top_design_point_2khz``
+     - 2 kHz, detected in bin 0 (2.9 chip/s left)
+     - not run to the end
+   * - ``top_design_point_13khz`` (xfail)
+     - 13 kHz, detected in bin 0 (19 chip/s left)
+     - the code loop loses the code within 70 ms of CODE_PULLIN and PN lock
+       drops at 208 ms
+
+A search can detect the signal in the bin next to the right one, because a
+slip of 0.66 chip per dwell still crosses the threshold at 48.3 dB-Hz. The
+code loop then starts up to about 20 chip/s off, which the pull-in loop does
+not take up at this C/N0.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
 elaborates it with no latch, loop or undriven net. Not yet run: false-alarm

@@ -118,7 +118,7 @@ CONFIG = [
     (0x190, "ACQ_BIN_STEP_LO", [("bin_step_lo", 31, 0, 378302369, "R")], "acq"),
     (0x194, "ACQ_BIN_STEP_HI", [("bin_step_hi", 3, 0, 0, "R")], "acq"),
     (0x198, "ACQ_BINS", [("bin_count", 5, 0, 13, "R"), ("code_blocks", 17, 8, 1, "S")], "acq"),
-    (0x19C, "ACQ_HOLDIN", [("holdin_mult", 15, 0, 257, "R"), ("holdin_shift", 19, 16, 10, "R")], "acq"),
+    (0x19C, "ACQ_HOLDIN", [("holdin_mult", 15, 0, 254, "R"), ("holdin_shift", 19, 16, 10, "R")], "acq"),
 
     (0x1C0, "DLL_GAIN", [("pull_kp_shift", 4, 0, 29, "R"), ("pull_ki_shift", 12, 8, 15, "R"),
                          ("track_kp_shift", 20, 16, 26, "R"), ("track_ki_shift", 28, 24, 8, "R")], "dll"),

@@ -202,7 +202,7 @@ package apd_hostif_pkg;
       bin_count: 6'd13,
       code_blocks: 10'd1,
       holdin_shift: 4'd10,
-      holdin_mult: 16'd257
+      holdin_mult: 16'd254
   };
 
   localparam dll_cfg_t DllReset = '{

@@ -329,7 +329,7 @@ enum apd_rx_state {
 #define APD_ACQ_BINS_CODE_BLOCKS_SHIFT          8
 #define APD_ACQ_BINS_CODE_BLOCKS_MASK           0x0003FF00u
 #define APD_ACQ_HOLDIN                          0x19Cu
-#define APD_ACQ_HOLDIN_RESET                    0x000A0101u
+#define APD_ACQ_HOLDIN_RESET                    0x000A00FEu
 #define APD_ACQ_HOLDIN_WRITABLE                 0x000FFFFFu
 #define APD_ACQ_HOLDIN_STRUCTURAL               0x00000000u
 #define APD_ACQ_HOLDIN_HOLDIN_MULT_SHIFT        0
