@@ -1178,6 +1178,78 @@ void test_reset_traffic(Bench& bench) {
   CHECK_EQ(bench.read(APD_FIFO_STATUS), 0u, "FIFO empty after reset");
 }
 
+// Requests that meet in one cycle, each with the outcome of the interface table
+void test_meetings(Bench& bench) {
+  auto& dut = bench.dut();
+  bench.write(APD_IRQ_ENABLE, 0);
+  bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+
+  // IRQ_ENABLE write in the cycle of a new cause
+  bench.start_write(APD_IRQ_ENABLE, APD_IRQ_DROPOUT);
+  bench.step();
+  bench.dropout = true;
+  bench.step();
+  bench.dropout = false;
+  CHECK(bench.transfer_done(), "IRQ_ENABLE write completed in the cycle of the dropout");
+  CHECK(dut.irq, "irq high in the cycle after the enable write and the cause");
+  CHECK_EQ(bench.read(APD_IRQ_ENABLE), APD_IRQ_DROPOUT, "enable write took effect");
+  CHECK((bench.read(APD_IRQ_STATUS) & APD_IRQ_DROPOUT) != 0, "cause recorded with the enable write");
+  bench.write(APD_IRQ_ENABLE, 0);
+  bench.write(APD_IRQ_STATUS, APD_IRQ_ALL);
+
+  // Counter clear in the cycle of a counted symbol
+  bench.write(APD_CTRL, APD_CTRL_ENABLE_MASK);
+  bench.state = kStateDataValid;
+  bench.run(2);
+  for (int index = 0; index < 3; ++index) {
+    bench.symbol_valid = true;
+    bench.symbol_value = index + 1;
+    bench.step();
+  }
+  bench.symbol_valid = false;
+  bench.run(4);
+  CHECK_EQ(bench.read(APD_SYMBOL_COUNT), 3u, "three symbols counted before the clear");
+  bench.start_write(APD_CTRL, APD_CTRL_ENABLE_MASK | APD_CTRL_COUNT_CLEAR_MASK);
+  bench.step();
+  bench.symbol_valid = true;
+  bench.symbol_value = 9;
+  bench.step();
+  bench.symbol_valid = false;
+  CHECK(bench.transfer_done(), "clear completed in the cycle of the symbol");
+  bench.run(4);
+  CHECK_EQ(bench.read(APD_SYMBOL_COUNT), 0u, "the clear wins over the symbol in its cycle");
+  CHECK(bench.sink().beats().size() == 4 && bench.sink().beats().back() == 9,
+        "the symbol of the clear cycle still enters the stream");
+
+  // CTRL.SNAPSHOT write in the cycle of a tick edge, which reaches the logic three cycles later
+  dut.frontend_hostif_status = (uint64_t{0xA5} << 32) | (uint64_t{0x1234} << 16) | 0x0567;
+  bench.tick = true;
+  bench.step();
+  bench.start_write(APD_CTRL, APD_CTRL_ENABLE_MASK | APD_CTRL_SNAPSHOT_MASK);
+  bench.step();
+  bench.step();
+  CHECK(bench.transfer_done(), "snapshot write completed in the cycle of the tick edge");
+  dut.frontend_hostif_status = 0;
+  bench.run(4);
+  bench.tick = false;
+  CHECK_EQ(bench.read(APD_FE_STATUS), 0x00A51234u, "one snapshot of the status at the write");
+  CHECK((bench.read(APD_IRQ_STATUS) & APD_IRQ_TICK) != 0, "tick cause set by the same edge");
+
+  // CTRL write with ENABLE 0 and SOFT_RESET 1
+  bench.state = APD_STATE_CARRIER_TRACK;
+  bench.run(2);
+  bench.soft_reset_high_cycles = 0;
+  bench.write(APD_CTRL, APD_CTRL_SOFT_RESET_MASK);
+  CHECK(dut.hostif_top_soft_reset, "soft reset raised by the write that clears ENABLE");
+  CHECK_EQ(dut.hostif_supervisor_ctrl, 0u, "enable low from the same write");
+  bench.state = kStateIdle;
+  bench.run(40);
+  CHECK(dut.chain_rst_n && !dut.hostif_top_soft_reset, "chain back out of reset");
+  CHECK_EQ(bench.soft_reset_high_cycles, uint64_t{16}, "soft reset pulse length");
+  CHECK_EQ(bench.read(APD_CTRL), 0u, "ENABLE stays clear after the soft reset");
+  CHECK_EQ(dut.hostif_supervisor_ctrl, 0u, "the chain stays in IDLE");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1202,6 +1274,7 @@ int main(int argc, char** argv) {
   else if (test == "interrupt") test_interrupt(bench);
   else if (test == "snapshot") test_snapshot(bench);
   else if (test == "reset_traffic") test_reset_traffic(bench);
+  else if (test == "meetings") test_meetings(bench);
   else apd::Report::get().fail("unknown test %s", test.c_str());
 
   std::printf("cycles: %llu\n", (unsigned long long)bench.cycle());
