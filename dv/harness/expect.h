@@ -55,16 +55,18 @@ inline double bpsk_symbol_error(double es_n0_db_value) {
 }
 
 // Smallest k with P(X <= k) >= confidence for X ~ Poisson(mean)
+// Terms are formed in the log domain, because exp(-mean) underflows to zero above a mean of
+// about 745 and a running product would then never reach the confidence.
 inline unsigned poisson_quantile(double mean, double confidence) {
-  double term = std::exp(-mean);
-  double sum = term;
-  unsigned k = 0;
-  while (sum < confidence && k < 100000) {
-    ++k;
-    term *= mean / k;
-    sum += term;
+  if (mean <= 0.0) return 0;
+  const unsigned limit = static_cast<unsigned>(mean + 20.0 * std::sqrt(mean) + 100.0);
+  const double log_mean = std::log(mean);
+  double sum = 0.0;
+  for (unsigned k = 0; k < limit; ++k) {
+    sum += std::exp(static_cast<double>(k) * log_mean - mean - std::lgamma(static_cast<double>(k) + 1.0));
+    if (sum >= confidence) return k;
   }
-  return k;
+  return limit;
 }
 
 }  // namespace apd
