@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
 reading of the plan against the requirements raised five more cases (R13 to R17), and
-verification of the first landing raised three more (R18 to R20). Each row below
+verification raised six more (R18 to R23). Each row below
 gives the failing case, its severity, the fix, and the test or run that covers it. Test names
 are ``<testbench>.<test>`` from ``dv/tb/<testbench>/tests.txt`` and run under ``make test``
 unless the row says otherwise. A row marked open has no covering test yet, and the README lists
@@ -34,13 +34,16 @@ it as a known issue.
        at carrier lock.
      - serious
      - The loop integrator is in rate units. Aiding is the ratio times the Doppler change since
-       engagement and is folded into the integrator when carrier lock is lost.
-     - ``dll.track_aid``, ``dll_smoke.aided_ramp`` (engagement and loss under a 500 Hz/s ramp)
-       and the no-step assertions of ``apd_dll_checker`` on every update.
-       ``top.top_code_dropout_5m_2k5`` takes 5 Mchip/s through carrier lock and a 10 ms fade at
-       the top level, and ``top.top_code_dropout_5m_20k`` the same at 20 kHz. Open: the case at
-       60 kHz (``top.top_code_dropout_5m``, known issue), where the pull-in loop has not moved
-       the code Doppler into its integrator when the loop narrows.
+       engagement and is folded into the integrator when carrier lock is lost. Narrowing is
+       held for four time constants of the pull-in loop and then taken in gears, so the
+       integrator has taken up the code Doppler before the gains drop.
+     - ``dll.track_aid``, ``dll_smoke.aided_ramp`` (engagement and loss under a 500 Hz/s ramp),
+       ``dll.gear_hold``, ``dll_smoke.aid_pullin_residual`` and the no-step assertions of
+       ``apd_dll_checker`` on every update. ``top.top_code_dropout_5m_2k5`` takes 5 Mchip/s
+       through carrier lock and a 10 ms fade at the top level, and
+       ``top.top_code_dropout_5m_20k`` the same at 20 kHz. Open: ``top.top_code_dropout_5m``
+       at 60 kHz (known issue) fails before narrowing, because its single code-rate bin leaves
+       143 chip/s for the pull-in loop.
    * - R3
      - Free-running half-symbol windows sat at a random static offset, and at half a window the
        arm power dropped to a quarter, so the sweep passed the signal.
@@ -49,8 +52,8 @@ it as a known issue.
        sweep waits for it.
      - ``symsync_smoke.chain_offset_000`` to ``chain_offset_875`` (eight offsets across a
        half-symbol at 60 dB-Hz), and ``chain_48dbhz_offset_000`` to ``_875`` with
-       ``chain_48dbhz_offset_400`` at 48.7 dB-Hz. Open: some of the 48.7 dB-Hz offsets are known
-       issues (README).
+       ``chain_48dbhz_offset_400`` at 48.7 dB-Hz. Open: four of the 48.7 dB-Hz offsets are
+       known issues (README), because the timing loop wanders by about one sample there.
    * - R4
      - A noncoherent arm AGC let the Costas slope vary by 2.8 between 48.7 and 54.7 dB-Hz.
      - serious
@@ -104,7 +107,9 @@ it as a known issue.
      - The data path uses a prompt replica shaped to the front-end passband.
      - The loss table in doc/codegen.rst from ``rtl/codegen/gen_shaped.py --loss``, and
        ``top.top_symbol_errors_3m08_no_doppler`` and ``_5m_no_doppler`` (20,000 symbols at
-       51.3 dB-Hz). Open: both runs miss the 0.3 dB limit (known issue).
+       51.3 dB-Hz), which also run the double-precision receiver model on the same samples
+       (``top.top_symbol_errors_model_3m08`` and ``_5m`` run the model alone). Open: both RTL
+       runs miss the 0.3 dB limit, and at 5 Mchip/s the model does too (known issue).
    * - R10
      - The acquisition budget left out data-transition loss, and verify re-dwelt on a drifted
        peak.
@@ -122,8 +127,10 @@ it as a known issue.
      - A wider pull-in bandwidth, a sweep timeout longer than a full triangle, and full-range
        sweeps on the tracking subsystem.
      - ``carrier_smoke.sweep_51``, ``carrier_smoke.reentry_60``, ``track.track_pullin_60k``,
-       ``track.track_sweep_reversal_48`` and ``track.track_beatnote``. Open: the release runs
-       ``track.track_sweep_full_48`` and ``top.top_design_point_48dbhz`` have not passed.
+       ``track.track_sweep_reversal_48`` and ``track.track_beatnote``. The jitter cases of the
+       tracking bench run from the bit-true front-end model. Open: the release runs
+       ``track.track_sweep_full_48`` and ``top.top_design_point_48dbhz`` have not passed, and
+       ``track.track_pullin_60k`` is a known issue (8.90° against 8°, model 8.89°).
    * - R12
      - The cell estimate left out part of the acquisition engine.
      - minor
@@ -186,3 +193,29 @@ it as a known issue.
      - minor
      - Short-dwell multiples come from the double-precision model by Monte Carlo.
      - ``acq_stats.false_alarm_30`` and ``acq_stats.false_alarm_10``.
+   * - R21
+     - After a false preliminary lock the pull-in loop wandered up to 87 kHz, and the failed
+       verification folded that into the sweep, which was thrown far outside its limits and
+       never found a signal near -49 kHz.
+     - serious
+     - The pull-in frequency is bounded to ±10.17 kHz in CARRIER_SWEEP and CARRIER_VERIFY, and
+       a failed verification resumes the sweep where it stopped.
+     - ``carrier_smoke.wander_bound`` and ``carrier_smoke.wander_sweep``. Open: the release run
+       ``track.track_sweep_full_48`` has not been rerun.
+   * - R22
+     - In a fast reacquisition the code NCO coasted at the rate of its last sample, which
+       carries the proportional term of the wide loop (84 chip/s rms), so the coast held 25 to
+       65 chip/s against a true 3.67 chip/s.
+     - serious
+     - During a coast the code generator holds only the bin, and the code loop drives its
+       integrator share with the last aiding term folded in.
+     - ``dll.fast_reacq``, ``dll_smoke.fast_reacq`` and ``codegen.coast``. Open:
+       ``top_link.link_fast_reacq`` is still not faster than the full sequence (known issue).
+   * - R23
+     - At the design point the search can detect the signal in the neighbouring code-rate bin,
+       which leaves 17 to 21 chip/s for a code loop whose pull-in range at 48.3 dB-Hz is
+       smaller, so PN lock is lost.
+     - serious
+     - None yet (open, known issue). Wider pull gains hold the code but leave carrier
+       verification failing at 13 kHz.
+     - ``top.top_design_point_48dbhz`` and ``top.top_design_point_13khz`` (release, xfail).

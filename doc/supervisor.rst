@@ -353,21 +353,22 @@ The units see the pass on ``supervisor_chain_reacq``, which is valid while ``fas
    * - Field
      - Use
    * - ``coast``
-     - High in PN_VERIFY of a fast pass. The code generator keeps its last total rate (bin, loop
-       and aiding terms frozen), so the replica stays near the signal.
+     - High in PN_VERIFY of a fast pass. The code generator keeps its last bin, and the code loop
+       drives its integrator with the last aiding term folded in, so the replica runs at the
+       smoothed code rate and stays near the signal. CODE_PULLIN continues from that integrator.
    * - ``window``
      - ``reacq_window``. The acquisition engine verifies only the hypotheses within this many
        half-chips of the coasting replica, with the usual A-of-B rule, and reports
        ``acq_verified`` after the slew or ``acq_verify_fail``.
    * - ``doppler``
-     - The stored Doppler word. Carrier recovery holds it as its output from PN_VERIFY on and, in
-       CARRIER_SWEEP of a fast pass, loads it into the loop frequency and leaves the sweep
-       stopped, so the pull-in loop starts at the stored Doppler.
+     - The stored Doppler word. Carrier recovery holds it as its output in PN_VERIFY and
+       CODE_PULLIN and, on entry into CARRIER_SWEEP of a fast pass, loads it into the sweep
+       register with the loop frequency cleared and leaves the sweep stopped, so the pull-in loop
+       starts at the stored Doppler (doc/carrier.rst, Fast reacquisition).
 
-The supervisor, the acquisition engine and the code generator act on the fast pass. Carrier
-recovery does not yet hold or reload the stored Doppler, and the code loop starts pull-in from
-the acquisition bin as in a full pass. Until both are built, ``reacq_enable`` must stay clear,
-which is its reset value.
+The supervisor, the acquisition engine, the code generator, the code loop and carrier recovery
+act on the fast pass. ``reacq_enable`` resets to clear, and the README gives the measured times
+with and without it.
 
 Configuration
 -------------
