@@ -96,7 +96,7 @@ whose value is assigned. Case items, one-armed ifs and else-if chains count as l
 coverage build writes each model's counters from a link-time wrapper of a Verilator destructor,
 because the testbenches' own `main()` functions do not write coverage.
 
-`make mutants` (707 s on 4 jobs) kills 29 of the 30 rows, and
+`make mutants` (604 s on 8 jobs) kills 29 of the 30 rows, and
 m03 is waived as equivalent with its reason in `dv/mutants/waivers.txt`. Row m24 left the
 table when its line was removed, and m31 was drawn in its place. The mutation table lists
 deliberate test bugs, applied only to copies under the build folder.
