@@ -545,7 +545,11 @@ Pieces of at most 48 samples keep the residual carrier of the sweep (up to 120
 kHz) from nulling the prompt at low symbol rates, where a half-symbol is much
 longer than a segment. The same number of samples per dwell as in search keeps
 the noise mean of H equal to the noise floor F, which is frozen during
-hold-in. A dwell with H > T_h clears the miss count and sets PN lock. A dwell
+hold-in. The shift-add multiplier of the threshold forms T_h again every 25
+cycles from the present F and ``holdin_mult``, and a dwell compares H with the
+value of the cycle before its end. The first dwell after an entry therefore
+uses the floor of the last verify dwell, even when the entry follows that
+update by only a few cycles. A dwell with H > T_h clears the miss count and sets PN lock. A dwell
 with H <= T_h counts a miss, and ``holdin_misses`` consecutive misses clear PN
 lock. PN lock is clear in every other state.
 

@@ -131,7 +131,7 @@ module apd_acq_holdin
   assign dwell_end = energy_done_q && (piece_count_q == pieces_q - 1'b1);
   assign miss_limit = (hostif_acq_cfg.holdin_misses == '0) ? 8'd1 : hostif_acq_cfg.holdin_misses;
 
-  // Lengths, shifts and threshold are taken at each dwell start
+  // Lengths and shifts are taken at each dwell start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q      <= 1'b0;
@@ -139,14 +139,23 @@ module apd_acq_holdin
       pieces_q       <= (DwellLenWidth + 1)'(1);
       shift_q        <= '0;
       energy_shift_q <= '0;
-      threshold_q    <= '1;
     end else if (ctrl_holdin_start || (running_q && dwell_end) || !ctrl_holdin_active) begin
       running_q      <= ctrl_holdin_active;
       piece_len_q    <= cfg_piece_len;
       pieces_q       <= cfg_pieces;
       shift_q        <= hostif_acq_cfg.holdin_shift;
       energy_shift_q <= hostif_acq_cfg.energy_shift;
-      threshold_q    <= ctrl_holdin_threshold;
+    end
+  end
+
+  // The product follows the floor about 25 cycles late, and hold-in can start 4 cycles after the
+  // last verify dwell updates the floor, so the threshold is followed every cycle instead of
+  // being taken at the dwell start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_q <= '1;
+    end else begin
+      threshold_q <= ctrl_holdin_threshold;
     end
   end
 
