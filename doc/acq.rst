@@ -397,10 +397,19 @@ which is why the fraction has 16 bits. The remaining errors of T are:
 - The truncation of T to an integer is a relative error below 1/T. At N =
   15,000 the rate changes by about 6 % for a relative error of 10^-4, so F must
   stay above about 10^5 (choose ``energy_shift`` accordingly).
-- F itself fluctuates. The mean of one dwell has a relative spread of about
-  1/sqrt(N D / 1.5), which is 1.6e-4 at N = 15,000 and D = 4096. The recursion
-  with ``floor_shift`` = 3 averages about 15 dwells and brings the spread of
-  the rate to about 2 % rms. A training dwell alone leaves about 9 % rms.
+- F itself fluctuates. Every cell of a dwell is formed from the same samples,
+  so the mean over the cells averages far less than D independent cells would.
+  It is close to the energy of the band-limited segment, which has about 14
+  independent complex values per 48 samples at 3.08 Mchip/s. A double-precision
+  model of the floor gives a relative spread of 0.0083 per dwell at N = 1,500
+  (the floor model of the acq_stats bench alone, ``+model_only`` with the
+  ``acq_stats_holdin_noise`` case over 400 dwells, a run outside the test
+  list), so about 2.6e-3 at N = 15,000. The recursion
+  with ``floor_shift`` = 3 averages about 15 dwells and leaves about 7e-4,
+  which moves the rate of a dwell by about 40 % rms and raises its mean by about
+  8 % (1.08 % for the 1 % design-point threshold). A training dwell alone leaves
+  a spread of several times the rate, which the following dwells average out. A
+  larger ``floor_shift`` reduces both, at the cost of a slower floor.
 
 Training dwells
 ~~~~~~~~~~~~~~~
@@ -748,9 +757,24 @@ We chose these values as follows.
   the computed ratio. With the signal present, two dwells gave 1.015 F and
   1.018 F, because the code loop in pull-in leaves the prompt about 1.8 dB
   below the ideal. At 0.992 F the threshold sits about 4.5 standard
-  deviations above the noise and 3 below that signal level. The dwells
-  varied much less than the independent-piece figure, which we have not
-  explained.
+  deviations above the noise and 3 below that signal level.
+- The acq_stats hold-in runs measure these ratios on the engine with a
+  floor trained on the same signal (``acq_stats.holdin_noise`` and
+  ``holdin_signal_000``, ``_010``, ``_020`` at N = 1,500, and the release runs
+  ``holdin_noise_design_point`` and ``holdin_signal_design_point`` at
+  N = 15,000). Noise alone gives 0.970 F (model 0.969). The signal also
+  raises F itself by about 1.5 %, because the floor is trained with it
+  present, so a perfect prompt gives 1.026 F at N = 15,000 (model 1.025)
+  and not the 1.07 F above. This also explains the traced 0.956 F, whose
+  floor was formed with the signal present. The dwell-to-dwell spread is the
+  independent-piece figure (0.022 to 0.028 at N = 1,500), so the small spread
+  of the traced runs came from outside the engine.
+- The hold-in margin at the design point is therefore small. From the model
+  with a Gaussian spread, a dwell at 0.992 F misses with a probability of
+  3e-5 with a perfect prompt and 0.14 with 1.8 dB of prompt loss, and two
+  misses in a row (the reset ``holdin_misses``) come with 1e-9 and 0.019.
+  A larger margin needs a lower ``holdin_mult`` or longer hold-in dwells,
+  which is open.
 - The strong-signal column keeps the settings with which the first top-level
   runs acquired at 60 dB-Hz. There the peak cell stood about 1.6 times above
   the floor, and 1.25 for hold-in gives 3e-5 false holds per dwell with noise
@@ -1121,6 +1145,13 @@ checker and from random initial state.
        crossings outside the window rejected and a failed verify
    * - ``random_1`` to ``random_6``
      - settings, code, delay, rate offset and signal level drawn from the seed
+   * - ``abort_first_sample``, ``abort_replay_start``
+     - IDLE in the cycle that stores the first sample of a dwell, or that
+       starts the replay of its first segment: no cell is written, no
+       decision is made, and the next dwell starts at the right segment
+   * - ``verify_entry_in_slew``
+     - PN_VERIFY entered while a block slew runs: no slew request until it
+       ends
 
 Both long-code cases were also run on the design before the recentre, with
 the bench and model of that design. Verify failed in both, as the window lost

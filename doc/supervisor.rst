@@ -489,3 +489,9 @@ unit of 2\ :sup:`16` cycles. A cycle model written from this document
    * - ``telemetry``
      - 400 sets of metric, rate, lock and Doppler against a double-precision model, the update
        latency and the code phase
+   * - ``timeout_carrier_verify``, ``timeout_carrier_track``
+     - The CARRIER_VERIFY and CARRIER_TRACK timeouts, each after exactly its limit x
+       2\ :sup:`16` cycles, into the state the table above gives
+   * - ``dropout_count_max``
+     - ``dropout_count`` = 255 for the PN, carrier and symbol locks, with the dropout at
+       exactly the 255th missed evaluation

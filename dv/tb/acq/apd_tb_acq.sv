@@ -60,7 +60,11 @@ module apd_tb_acq
     output logic        [                15:0] status_dwell_count,
     output logic        [                15:0] status_detect_count,
     output logic        [    RateBinWidth-1:0] status_bin,
-    output logic        [                15:0] status_wrap_count
+    output logic        [                15:0] status_wrap_count,
+    // HOLD-IN MONITOR
+    output logic                               holdin_dwell_end,
+    output logic        [  AcqEnergyWidth-1:0] holdin_energy,
+    output logic        [  AcqEnergyWidth-1:0] holdin_threshold
 );
 
   replica_t    codegen_acq_replica;
@@ -156,5 +160,10 @@ module apd_tb_acq
   assign status_detect_count = acq_hostif_status.detect_count;
   assign status_bin          = acq_hostif_status.bin;
   assign status_wrap_count   = acq_hostif_status.wrap_count;
+
+  // Monitor taps on the hold-in dwell, as a verifier binds them
+  assign holdin_dwell_end    = u_acq.u_holdin.dwell_end;
+  assign holdin_energy       = u_acq.u_holdin.total_next;
+  assign holdin_threshold    = u_acq.u_holdin.threshold_q;
 
 endmodule

@@ -131,6 +131,12 @@ int main(int argc, char **argv) {
   const uint64_t reset_after = cases.unsigned_integer("reset_after_dwells", 0);      // reset in the next dwell
   const uint64_t reset_delay = cases.unsigned_integer("reset_delay", 3000);          // cycles after the decision
   const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
+  // IDLE at an edge of the first segment of the dwell after this many decisions: "first" in the cycle
+  // its first sample is stored, "replay" in the cycle its replay starts
+  const uint64_t abort_after = cases.unsigned_integer("abort_after_dwells", 0);
+  const std::string abort_edge = cases.text("abort_edge", "first");
+  // PN_VERIFY one cycle after the first block slew is accepted, before any detection
+  const bool verify_in_slew = cases.integer("verify_in_block_slew", 0) != 0;
   const double holdin_amplitude = cases.real("holdin_amplitude", 0.0);  // despread prompt, LSB per rail
   const double holdin_noise = cases.real("holdin_noise", 0.0);
   const uint64_t fade_after = cases.unsigned_integer("fade_after_dwells", 0);  // hold-in dwells before the fade
@@ -288,6 +294,11 @@ int main(int argc, char **argv) {
   std::set<std::pair<int, uint64_t>> reads_seen;  // (instance * 256 + row, cycle)
   uint64_t unexpected_reads = 0;
   uint64_t prior_dwell_key = 0;
+  uint64_t stored_samples = 0;  // since reset, so stored sample n opens a segment when n mod M is 0
+  bool abort_armed = false, abort_segment_open = false;
+  uint64_t abort_at = UINT64_MAX, aborts_done = 0;
+  bool verify_forced = false;
+  uint64_t requests_while_busy = 0;
 
   // Hold-in model
   const uint32_t length = config.seg_len < 32 ? 32 : (config.seg_len > 64 ? 64 : config.seg_len);
@@ -423,6 +434,7 @@ int main(int argc, char **argv) {
       bench->rst_n = 1;
       ++resets_done;
       model = AcqModel(config);
+      stored_samples = 0;
       training_pending = true;
       steps_since_restart = 0;
       line_ready = UINT64_MAX;
@@ -492,6 +504,18 @@ int main(int argc, char **argv) {
         lock_check_at = static_cast<int64_t>(cycle) + 3;
       }
     }
+    if (cycle == abort_at) {
+      state = kIdle;
+      entry = true;
+      entry_cycle = cycle;
+      fast_mode = false;
+      next_state = kPnSearch;
+      state_change_at = cycle + 100;
+      abort_at = UINT64_MAX;
+      ++aborts_done;
+      std::printf("cycle %llu IDLE at the %s edge of segment %d\n", (unsigned long long)cycle, abort_edge.c_str(),
+                  model.segments());
+    }
     if (state == kIdle) {
       search_resume = false;
       recentre_offset = 0;
@@ -538,9 +562,16 @@ int main(int argc, char **argv) {
       sample_positions.pop_front();
     }
     const bool slew_accepted = in.slew_valid && !replica.busy() && !in.idle;
+    if (verify_forced && in.slew_valid && replica.busy()) ++requests_while_busy;
     if (slew_accepted) {
       ++count.slews;
       const int requested = static_cast<int>(bench->slew_count);
+      if (verify_in_slew && !verify_forced && state == kPnSearch && requested == 4096) {
+        verify_forced = true;
+        next_state = kPnVerify;
+        state_change_at = cycle + 1;
+        std::printf("cycle %llu PN_VERIFY entered during the block slew\n", (unsigned long long)(cycle + 1));
+      }
       board.check(requested == expected_slew && bench->slew_advance == expected_advance,
                   "cycle %llu slew of %d half-chips (advance %d), expected %d (advance %d)",
                   (unsigned long long)cycle, requested, bench->slew_advance, expected_slew, expected_advance);
@@ -621,6 +652,19 @@ int main(int argc, char **argv) {
     if (word.valid && !word.slewing) {
       model.stored_sample(word.re, word.im, word.prompt, word.step, word.phase, cycle);
       if (word.step && ++steps_since_restart == 4096) line_ready = cycle;
+
+      // The segment stage registers the word, so it stores this sample one cycle later and completes a
+      // segment one cycle before its replay starts
+      const uint64_t position = stored_samples++ % length;
+      if (abort_armed && position == 0 && abort_edge == "first") {
+        abort_at = cycle + 1;
+        abort_armed = false;
+      } else if (abort_armed && position == 0) {
+        abort_segment_open = true;
+      } else if (abort_segment_open && position == length - 1) {
+        abort_at = cycle + 2;
+        abort_armed = abort_segment_open = false;
+      }
     }
 
     accesses.clear();
@@ -746,6 +790,7 @@ int main(int argc, char **argv) {
     if (dwell_count != last_dwell_count) {
       last_dwell_count = dwell_count;
       last_decision = cycle;
+      if (abort_after && decided_dwells + 1 == abort_after && state == kPnSearch && !aborts_done) abort_armed = true;
       if (board.check(!results_to_check.empty(), "cycle %llu dwell count moved with no dwell finished in the model",
                       (unsigned long long)cycle)) {
         status_expect = results_to_check.front();
@@ -914,6 +959,16 @@ int main(int argc, char **argv) {
   if (expect_training >= 0)
     board.check(training_dwells == static_cast<uint64_t>(expect_training), "%llu training dwells, expected %lld",
                 (unsigned long long)training_dwells, (long long)expect_training);
+  if (verify_in_slew) {
+    std::printf("requests raised while the block slew ran: %llu\n", (unsigned long long)requests_while_busy);
+    board.check(verify_forced && requests_while_busy == 0 && recentres >= 1,
+                "verify entry during the block slew: entered %d, requests while busy %llu, recentres %llu",
+                verify_forced, (unsigned long long)requests_while_busy, (unsigned long long)recentres);
+  }
+  if (abort_after) {
+    std::printf("segment-edge aborts: %llu\n", (unsigned long long)aborts_done);
+    board.check(aborts_done == 1, "the abort at a segment edge did not happen");
+  }
   if (reset_after) {
     std::printf("resets in mid-dwell: %llu\n", (unsigned long long)resets_done);
     board.check(resets_done == 1, "the reset in mid-dwell did not happen");

@@ -893,6 +893,41 @@ int run_verify_slew_abort(Bench& bench) {
   return 0;
 }
 
+// Search on noise with one segment per dwell and a threshold that no cell reaches, until the
+// dwell count saturates. Later dwells still finish (their peaks move) and the count stays at 65535.
+int run_dwell_count(Bench& bench) {
+  bench.signal_on = false;
+  bench.run_until([] { return false; }, kSlot * 64, false);
+  bench.enter(kStateSearch);
+  const uint64_t dwell_cycles = 3ull * bench.seg_len * kSlot + 100;
+  bool stray = false;
+  const bool saturated = bench.run_until(
+      [&] {
+        stray = stray || bench.dut->detect || bench.dut->slew_valid;
+        return bench.dut->status_dwell_count == 0xffff;
+      },
+      kFillCycles + 65600ull * dwell_cycles, false);
+  CHECK(saturated, "dwell count %u after the watchdog", bench.dut->status_dwell_count);
+  CHECK(!stray, "a detection or slew request during the noise search");
+
+  int moves = 0;
+  unsigned index = bench.dut->status_peak_index;
+  unsigned energy = bench.dut->status_peak_energy;
+  bench.run_until(
+      [&] {
+        if (bench.dut->status_peak_index != index || bench.dut->status_peak_energy != energy) {
+          index = bench.dut->status_peak_index;
+          energy = bench.dut->status_peak_energy;
+          ++moves;
+        }
+        return moves >= 8;
+      },
+      10 * dwell_cycles, false);
+  CHECK(moves >= 8, "only %d dwells seen after the saturation", moves);
+  CHECK_EQ(bench.dut->status_dwell_count, 0xffffu, "dwell count after eight more dwells");
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -928,6 +963,8 @@ int main(int argc, char** argv) {
     run_slew_state_change(bench);
   } else if (test == "verify_slew_abort") {
     run_verify_slew_abort(bench);
+  } else if (test == "dwell_count") {
+    run_dwell_count(bench);
   } else if (test == "speed") {
     // Back-to-back used segments, the heaviest load of the engine
     bench.signal_on = false;

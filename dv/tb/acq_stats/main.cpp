@@ -14,6 +14,7 @@
 
 #include "Vapd_tb_acq.h"
 #include "acq_float.h"
+#include "holdin.h"
 #include "options.h"
 #include "pn_code.h"
 #include "rng.h"
@@ -299,6 +300,7 @@ int main(int argc, char **argv) {
 
   if (args.has("summary")) summarize(args, cases, argv[0]);
   std::printf("started at %lld\n", static_cast<long long>(std::time(nullptr)));
+  if (cases.has("holdin_dwells")) return run_holdin(args, cases, argc, argv);
 
   CodeSpec spec;
   std::string error;

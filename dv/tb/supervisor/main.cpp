@@ -317,6 +317,192 @@ void test_fast_reacq(Bench& bench) {
   CHECK_EQ(bench.mismatches, 0u, "model mismatches");
 }
 
+// Steps until the timeout pulse and returns the cycles taken, or the limit
+uint64_t wait_for_timeout(Bench& bench, uint64_t limit, bool strobes) {
+  uint64_t cycles = 0;
+  do {
+    if (strobes) bench.inputs.hsym = bench.cycle() % 20 == 0;
+    bench.step();
+    ++cycles;
+  } while (!bench.dut().timeout && cycles < limit);
+  bench.inputs.hsym = false;
+  return cycles;
+}
+
+// Takes a healthy chain from IDLE through CARRIER_SWEEP into CARRIER_VERIFY, with carrier lock clear
+void reach_carrier_verify(Bench& bench) {
+  auto& events = bench.inputs.events;
+  bench.inputs.enable = true;
+  healthy(bench.inputs);
+  events.carrier_prelock = events.carrier_lock = events.carrier_settled = false;
+  CHECK(bench.run_until_state(apd::kPnSearch, 10), "settled front end opens the search");
+  pulse(bench, &apd::SupervisorEvents::acq_detect);
+  pulse(bench, &apd::SupervisorEvents::acq_verified);
+  CHECK(bench.run_until_state(apd::kCarrierSweep, 10), "settled code loop opens the sweep");
+  events.carrier_prelock = true;
+  CHECK(bench.run_until_state(apd::kCarrierVerify, 10), "preliminary lock enters CARRIER_VERIFY");
+}
+
+// CARRIER_VERIFY times out back into the sweep while PN lock holds, and into the search once PN
+// lock is clear. No strobe comes while a lock is clear, so no dropout can pre-empt the timeout.
+void test_timeout_carrier_verify(Bench& bench) {
+  auto& dut = bench.dut();
+  auto& events = bench.inputs.events;
+  bench.config.timeout_cverify = 2;
+  bench.config.eval_len = 4;
+  bench.config.dropout_count = 2;
+
+  // PN lock held
+  reach_carrier_verify(bench);
+  CHECK(dut.entry, "CARRIER_VERIFY entered with entry");
+  uint64_t cycles = wait_for_timeout(bench, 4 * kUnit, true);
+  CHECK(cycles == 2 * kUnit, "CARRIER_VERIFY timeout after %llu cycles, expected %llu",
+        (unsigned long long)cycles, (unsigned long long)(2 * kUnit));
+  CHECK(dut.state == apd::kCarrierSweep && dut.entry && !dut.dropout,
+        "timeout with PN lock enters CARRIER_SWEEP with entry (state %s)", apd::state_name(dut.state));
+
+  // Carrier recovery drops a stale preliminary lock one edge after it sees the sweep
+  events.carrier_prelock = false;
+  bench.run(100);
+  CHECK_EQ(dut.state, apd::kCarrierSweep, "sweep holds without preliminary lock");
+
+  // PN lock clear at the timeout
+  events.carrier_prelock = true;
+  CHECK(bench.run_until_state(apd::kCarrierVerify, 10), "preliminary lock enters CARRIER_VERIFY again");
+  bench.run(1000);
+  events.pn_lock = false;
+  cycles = 1000 + wait_for_timeout(bench, 4 * kUnit, false);
+  CHECK(cycles == 2 * kUnit, "second CARRIER_VERIFY timeout after %llu cycles", (unsigned long long)cycles);
+  CHECK(dut.state == apd::kPnSearch && dut.entry && !dut.dropout,
+        "timeout without PN lock enters PN_SEARCH (state %s)", apd::state_name(dut.state));
+
+  // A fast pass that times out in CARRIER_VERIFY ends the pass and opens a full sweep
+  bench.config.reacq_enable = true;
+  bench.config.timeout_reacq = 8;
+  events.pn_lock = true;
+  events.carrier_prelock = events.carrier_lock = events.carrier_settled = false;
+  pulse(bench, &apd::SupervisorEvents::acq_detect);
+  pulse(bench, &apd::SupervisorEvents::acq_verified);
+  CHECK(bench.run_until_state(apd::kCarrierSweep, 10), "sweep before the fast pass");
+  events.carrier_prelock = events.carrier_lock = events.carrier_settled = true;
+  run_strobed(bench, 400);
+  CHECK_EQ(dut.state, apd::kDataValid, "DATA_VALID before the carrier dropout");
+  events.carrier_prelock = events.carrier_lock = false;
+  run_strobed(bench, 400);
+  CHECK(dut.state == apd::kCarrierSweep && dut.fast_reacq, "carrier dropout starts a fast sweep state");
+  events.carrier_prelock = true;
+  CHECK(bench.run_until_state(apd::kCarrierVerify, 10) && dut.fast_reacq, "fast CARRIER_VERIFY");
+  cycles = wait_for_timeout(bench, 4 * kUnit, false);
+  CHECK(cycles == 2 * kUnit, "fast CARRIER_VERIFY times out after its own field (%llu cycles)",
+        (unsigned long long)cycles);
+  CHECK(dut.state == apd::kCarrierSweep && dut.entry && !dut.fast_reacq,
+        "fast CARRIER_VERIFY timeout enters a full CARRIER_SWEEP (state %s, fast %d)",
+        apd::state_name(dut.state), dut.fast_reacq);
+  CHECK_EQ(bench.mismatches, 0u, "model mismatches");
+}
+
+// CARRIER_TRACK without carrier_settled: with both locks the timeout re-enters the state, without
+// carrier lock it returns to the sweep, and without PN lock to the search
+void test_timeout_carrier_track(Bench& bench) {
+  auto& dut = bench.dut();
+  auto& events = bench.inputs.events;
+  bench.config.timeout_ctrack = 1;
+  bench.config.eval_len = 4;
+  bench.config.dropout_count = 2;
+
+  reach_carrier_verify(bench);
+  events.carrier_lock = true;
+  CHECK(bench.run_until_state(apd::kCarrierTrack, 10) && dut.entry, "carrier lock enters CARRIER_TRACK");
+
+  // Both locks held, strobes running: two re-entries, each a full timeout from its own entry
+  for (int round = 0; round < 2; ++round) {
+    const uint64_t cycles = wait_for_timeout(bench, 3 * kUnit, true);
+    CHECK(cycles == kUnit, "CARRIER_TRACK timeout %d after %llu cycles", round, (unsigned long long)cycles);
+    CHECK(dut.state == apd::kCarrierTrack && dut.entry && !dut.dttl_restart,
+          "timeout %d with both locks re-enters CARRIER_TRACK with entry (state %s)", round,
+          apd::state_name(dut.state));
+  }
+
+  // Carrier lock clear
+  bench.run(500);
+  events.carrier_lock = false;
+  uint64_t cycles = 500 + wait_for_timeout(bench, 3 * kUnit, false);
+  CHECK(cycles == kUnit, "CARRIER_TRACK timeout without carrier lock after %llu cycles",
+        (unsigned long long)cycles);
+  CHECK(dut.state == apd::kCarrierSweep && dut.entry && !dut.dropout,
+        "timeout without carrier lock enters CARRIER_SWEEP (state %s)", apd::state_name(dut.state));
+
+  // PN lock clear, carrier lock held: PN comes first
+  events.carrier_prelock = false;
+  bench.run(10);
+  events.carrier_prelock = events.carrier_lock = true;
+  CHECK(bench.run_until_state(apd::kCarrierTrack, 10), "CARRIER_TRACK again");
+  events.pn_lock = false;
+  cycles = wait_for_timeout(bench, 3 * kUnit, false);
+  CHECK(dut.state == apd::kPnSearch && dut.entry && !dut.dropout && cycles == kUnit,
+        "timeout without PN lock enters PN_SEARCH after %llu cycles (state %s)", (unsigned long long)cycles,
+        apd::state_name(dut.state));
+  CHECK_EQ(bench.mismatches, 0u, "model mismatches");
+}
+
+// The largest dropout_count: with eval_len 1 a lock clear from the first strobe on is lost at
+// exactly strobe 255, in CODE_PULLIN (PN), CARRIER_TRACK (carrier) and DATA_VALID (symbol)
+void test_dropout_count_max(Bench& bench) {
+  auto& dut = bench.dut();
+  auto& events = bench.inputs.events;
+  bench.config.eval_len = 1;
+  bench.config.dropout_count = 255;
+
+  // Strobes every 20 cycles in the watching state until the dropout pulse
+  // The entry cycle has no strobe, since PN lock is watched only from the cycle after it
+  auto count_strobes = [&](int watching) {
+    bench.step();
+    int strobes = 0;
+    for (int cycles = 0; cycles < 20 * 400 && dut.state == watching; ++cycles) {
+      bench.inputs.hsym = bench.cycle() % 20 == 0;
+      if (bench.inputs.hsym) ++strobes;
+      bench.step();
+    }
+    bench.inputs.hsym = false;
+    return strobes;
+  };
+
+  // PN lock in CODE_PULLIN
+  bench.inputs.enable = true;
+  healthy(bench.inputs);
+  events.code_settled = false;
+  CHECK(bench.run_until_state(apd::kPnSearch, 10), "search");
+  pulse(bench, &apd::SupervisorEvents::acq_detect);
+  events.pn_lock = false;
+  pulse(bench, &apd::SupervisorEvents::acq_verified);
+  CHECK_EQ(dut.state, apd::kCodePullin, "CODE_PULLIN");
+  int strobes = count_strobes(apd::kCodePullin);
+  CHECK(strobes == 255 && dut.state == apd::kPnSearch && dut.dropout,
+        "PN dropout at strobe %d (expected 255), state %s", strobes, apd::state_name(dut.state));
+
+  // Carrier lock in CARRIER_TRACK
+  events.pn_lock = events.code_settled = true;
+  events.carrier_settled = false;
+  pulse(bench, &apd::SupervisorEvents::acq_detect);
+  pulse(bench, &apd::SupervisorEvents::acq_verified);
+  CHECK(bench.run_until_state(apd::kCarrierTrack, 10), "CARRIER_TRACK");
+  events.carrier_lock = false;
+  strobes = count_strobes(apd::kCarrierTrack);
+  CHECK(strobes == 255 && dut.state == apd::kCarrierSweep && dut.dropout,
+        "carrier dropout at strobe %d (expected 255), state %s", strobes, apd::state_name(dut.state));
+
+  // Symbol lock in DATA_VALID
+  events.carrier_prelock = false;
+  bench.run(2);
+  events.carrier_prelock = events.carrier_lock = events.carrier_settled = true;
+  CHECK(bench.run_until_state(apd::kDataValid, 10), "DATA_VALID");
+  events.symbol_lock = false;
+  strobes = count_strobes(apd::kDataValid);
+  CHECK(strobes == 255 && dut.state == apd::kSymbolSync && dut.dropout,
+        "symbol dropout at strobe %d (expected 255), state %s", strobes, apd::state_name(dut.state));
+  CHECK_EQ(bench.mismatches, 0u, "model mismatches");
+}
+
 // Random link behaviour in regimes, compared with the model every cycle
 void test_random(Bench& bench, apd::Rng& rng, uint64_t cycles) {
   auto& config = bench.config;
@@ -555,6 +741,9 @@ int main(int argc, char** argv) {
 
   if (test == "timeout_reentry") test_timeout_reentry(bench);
   else if (test == "fast_reacq") test_fast_reacq(bench);
+  else if (test == "timeout_carrier_verify") test_timeout_carrier_verify(bench);
+  else if (test == "timeout_carrier_track") test_timeout_carrier_track(bench);
+  else if (test == "dropout_count_max") test_dropout_count_max(bench);
   else if (test == "random") test_random(bench, rng, cycles);
   else if (test == "telemetry") test_telemetry(bench, rng);
   else apd::Report::get().fail("unknown test %s", test.c_str());
