@@ -120,7 +120,8 @@ CONFIG = [
     (0x198, "ACQ_BINS", [("bin_count", 5, 0, 13, "R"), ("code_blocks", 17, 8, 1, "S")], "acq"),
     (0x19C, "ACQ_HOLDIN", [("holdin_mult", 15, 0, 254, "R"), ("holdin_shift", 19, 16, 10, "R")], "acq"),
 
-    (0x1C0, "DLL_GAIN", [("pull_kp_shift", 4, 0, 29, "R"), ("pull_ki_shift", 12, 8, 15, "R"),
+    (0x1C0, "DLL_GAIN", [("pull_kp_shift", 4, 0, 29, "R"), ("pull_wide", 6, 5, 3, "R"),
+                         ("pull_ki_shift", 12, 8, 15, "R"),
                          ("track_kp_shift", 20, 16, 26, "R"), ("track_ki_shift", 28, 24, 8, "R")], "dll"),
     (0x1C4, "DLL_SETTLE", [("settle_len", 7, 0, 64, "R"), ("settle_thresh", 31, 16, 4096, "R")], "dll"),
     (0x1C8, "DLL_AID_RATIO", [("aid_ratio", 23, 0, 787411, "R")], "dll"),

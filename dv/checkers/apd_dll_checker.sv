@@ -34,6 +34,8 @@ module apd_dll_checker
   longint hold_count;
   longint hold_updates;
   int     hold_shift;
+  longint wide_updates;
+  int     wide_shift;
   longint ladder_count;
   logic   track_at_close;
   longint doppler_mean;
@@ -63,8 +65,22 @@ module apd_dll_checker
     shift = int'(cfg.pull_kp_shift) - int'(cfg.pull_ki_shift) + 2;
     shift = shift < 0 ? 0 : (shift > 20 ? 20 : shift);
     hold_shift = shift;
-    hold_updates = 64'sd1 <<< shift;
+    wide_shift = shift + 1 > int'(cfg.pull_wide) ? shift + 1 - int'(cfg.pull_wide) : 0;
+    wide_updates = cfg.pull_wide == 0 ? 0 : 64'sd1 <<< shift;
+    hold_updates = wide_updates + (64'sd1 <<< shift);
   end
+
+  // Gear of the wide start for an update with the given count since the off mode, 0 after it
+  function automatic int wide_gear_of(input longint count);
+    longint first;
+    if (count >= wide_updates) return 0;
+    first = 64'sd1 <<< wide_shift;
+    for (int gear = int'(cfg.pull_wide); gear > 1; gear--) begin
+      if (count < first) return gear;
+      first = first * 2;
+    end
+    return 1;
+  endfunction
 
   function automatic longint clamp(input longint value, input longint low, input longint high);
     return value < low ? low : (value > high ? high : value);
@@ -84,6 +100,7 @@ module apd_dll_checker
     logic engaged;
     logic narrow;
     int gear;
+    int wide_gear;
     int kp;
     int ki;
     if (!rst_n) begin
@@ -140,7 +157,11 @@ module apd_dll_checker
           narrow = track_at_close && hold_count >= hold_updates;
           kp = int'(cfg.pull_kp_shift);
           ki = int'(cfg.pull_ki_shift);
-          if (narrow) begin
+          wide_gear = wide_gear_of(hold_count);
+          if (wide_gear > 0) begin
+            kp = kp + wide_gear;
+            ki = ki + 2 * wide_gear - 1 > 34 ? 34 : ki + 2 * wide_gear - 1;
+          end else if (narrow) begin
             gear = 0;
             while ((((ladder_count >>> hold_shift) + 2) >>> (gear + 1)) != 0) gear++;
             kp = kp > int'(cfg.track_kp_shift) + gear ? kp - gear : int'(cfg.track_kp_shift);

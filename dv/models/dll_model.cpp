@@ -28,6 +28,20 @@ int dll_hold_shift(const DllConfig &config) {
   return std::max(0, std::min(20, shift));
 }
 
+uint64_t dll_wide_updates(const DllConfig &config) {
+  return config.pull_wide == 0 ? 0 : uint64_t{1} << dll_hold_shift(config);
+}
+
+int dll_wide_gear(const DllConfig &config, uint64_t count) {
+  if (count >= dll_wide_updates(config)) return 0;
+  // The widest gear ends at 2^shift updates, and every later gear lasts as long as all before it
+  const int widest = static_cast<int>(config.pull_wide);
+  const int shift = std::max(0, dll_hold_shift(config) + 1 - widest);
+  int gear = widest;
+  for (uint64_t end = uint64_t{1} << shift; count >= end; end *= 2) --gear;
+  return gear;
+}
+
 int dll_gear(const DllConfig &config, uint64_t ladder_count) {
   const uint64_t mark = (ladder_count >> dll_hold_shift(config)) + 2;
   int gear = 0;
@@ -92,11 +106,16 @@ void DllModel::close_piece() {
 void DllModel::update(DllMode mode, int32_t doppler, uint64_t early_power, uint64_t late_power) {
   const int32_t d = dll_discriminator(early_power, late_power);
   const bool track = mode == DllMode::track;
-  const uint64_t hold = uint64_t{1} << dll_hold_shift(config_);
+  const uint64_t hold = dll_wide_updates(config_) + (uint64_t{1} << dll_hold_shift(config_));
   const bool narrow = track && hold_count_ >= hold;
+  const int wide_gear = dll_wide_gear(config_, hold_count_);
   int kp = static_cast<int>(config_.pull_kp_shift);
   int ki = static_cast<int>(config_.pull_ki_shift);
-  if (narrow) {
+  if (wide_gear > 0) {
+    ++wide_updates_;
+    kp += wide_gear;
+    ki = std::min(34, ki + 2 * wide_gear - 1);
+  } else if (narrow) {
     const int gear = dll_gear(config_, ladder_count_);
     const int track_kp = static_cast<int>(config_.track_kp_shift), track_ki = static_cast<int>(config_.track_ki_shift);
     kp = kp > track_kp + gear ? kp - gear : track_kp;

@@ -7,6 +7,7 @@ namespace apd {
 struct DllConfig {
   uint32_t pull_kp_shift = 29, pull_ki_shift = 15;
   uint32_t track_kp_shift = 26, track_ki_shift = 8;
+  uint32_t pull_wide = 3;
   uint32_t settle_len = 64;
   uint32_t settle_thresh = 4096;
   uint32_t aid_ratio = 787411;
@@ -19,6 +20,12 @@ DllMode dll_mode_of_state(int state);
 
 // Updates since the off mode before track mode may narrow, as a power of two
 int dll_hold_shift(const DllConfig &config);
+
+// Updates of the wide start at the beginning of pull-in
+uint64_t dll_wide_updates(const DllConfig &config);
+
+// Wide gear of an update from the updates since the off mode before it, 0 once the wide start has ended
+int dll_wide_gear(const DllConfig &config, uint64_t count);
 
 // Gear of a track update after the hold, from the track updates after the hold before it
 int dll_gear(const DllConfig &config, uint64_t ladder_count);
@@ -52,6 +59,7 @@ class DllModel {
   int64_t status_integrator() const { return status_integrator_; }
   uint64_t updates() const { return updates_; }
   uint64_t pieces() const { return pieces_; }
+  uint64_t wide_updates() const { return wide_updates_; }
 
  private:
   void clear();
@@ -90,7 +98,7 @@ class DllModel {
   int64_t loop_ = 0, aid_ = 0, status_integrator_ = 0;
   int32_t status_discriminator_ = 0;
   bool settled_ = false;
-  uint64_t updates_ = 0, pieces_ = 0;
+  uint64_t updates_ = 0, pieces_ = 0, wide_updates_ = 0;
 };
 
 }  // namespace apd

@@ -40,6 +40,7 @@ package apd_pkg;
   localparam int unsigned PromptWidth = 16;  // despread prompt I and Q
   localparam int unsigned HsymRateWidth = 32;  // half-symbols per sample, 2^-32 units
   localparam int unsigned GainShiftWidth = 5;
+  localparam int unsigned PullWideWidth = 2;  // wide gears at the start of code pull-in
   localparam int unsigned LoopGainWidth = 16;
   localparam int unsigned LockFracWidth = 8;  // unsigned fraction, 2^-8 units
 
@@ -190,6 +191,7 @@ package apd_pkg;
     logic [GainShiftWidth-1:0] pull_ki_shift;
     logic [GainShiftWidth-1:0] track_kp_shift;
     logic [GainShiftWidth-1:0] track_ki_shift;
+    logic [PullWideWidth-1:0]  pull_wide;
     logic [7:0]                settle_len;      // loop updates
     logic [15:0]               settle_thresh;
     logic [AidRatioWidth-1:0]  aid_ratio;       // code offset per Doppler word step

@@ -23,8 +23,10 @@ module apd_dll_filter
   localparam int unsigned HalfWidth = SumWidth / 2;
   localparam int unsigned MulStepWidth = 5;
   localparam int unsigned SeqWidth = 4;
-  localparam int unsigned HoldWidth = HoldShiftMax + 1;
+  localparam int unsigned HoldWidth = HoldShiftMax + 2;  // wide start and hold
   localparam int unsigned HoldShiftWidth = $clog2(HoldShiftMax + 1);
+  localparam int unsigned WideUnitWidth = (1 << PullWideWidth) - 2;
+  localparam int unsigned ShiftWidth = GainShiftWidth + 1;
   localparam logic signed [SumWidth-1:0] IntegMax = SumWidth'({1'b0, {(IntegWidth - 1) {1'b1}}});
   localparam logic signed [SumWidth-1:0] IntegMin = -SumWidth'({1'b1, {(IntegWidth - 1) {1'b0}}});
   localparam logic signed [ProductWidth-1:0] OutMax = ProductWidth'({
@@ -46,8 +48,8 @@ module apd_dll_filter
   logic        [      HoldWidth-1:0] hold_count_q;  // updates since the off mode
   logic        [    LadderWidth-1:0] ladder_count_q;
   logic                              narrow_q;
-  logic        [ GainShiftWidth-1:0] kp_gear_q;
-  logic        [ GainShiftWidth-1:0] ki_gear_q;
+  logic        [     ShiftWidth-1:0] kp_gear_q;
+  logic        [     ShiftWidth-1:0] ki_gear_q;
 
   // WORKING REGISTERS
   logic        [       SeqWidth-1:0] seq_q;
@@ -63,8 +65,8 @@ module apd_dll_filter
   logic signed [     DeltaWidth-1:0] delta_q;
 
   logic                              fold;
-  logic        [ GainShiftWidth-1:0] kp_shift;
-  logic        [ GainShiftWidth-1:0] ki_shift;
+  logic        [     ShiftWidth-1:0] kp_shift;
+  logic        [     ShiftWidth-1:0] ki_shift;
   logic signed [       SumWidth-1:0] disc_wide;
   logic        [        HalfWidth:0] low_sum;
   logic        [      HalfWidth-1:0] high_sum;
@@ -92,6 +94,18 @@ module apd_dll_filter
   logic        [ GainShiftWidth+1:0] ki_floor;
   logic        [ GainShiftWidth-1:0] kp_gear;
   logic        [ GainShiftWidth-1:0] ki_gear;
+  logic                              wide_on;
+  logic        [      HoldWidth-1:0] hold_len;
+  logic        [      HoldWidth-1:0] hold_end;
+  logic                              wide;
+  logic        [ HoldShiftWidth-1:0] wide_shift;
+  logic        [  WideUnitWidth-1:0] wide_units;
+  logic        [  PullWideWidth-1:0] wide_gear;
+  logic        [ GainShiftWidth+2:0] ki_wide_full;
+  logic        [     ShiftWidth-1:0] kp_wide;
+  logic        [     ShiftWidth-1:0] ki_wide;
+  logic        [     ShiftWidth-1:0] kp_close;
+  logic        [     ShiftWidth-1:0] ki_close;
   logic signed [       SumWidth-1:0] coast_integ;
   logic signed [     IntegWidth-1:0] coast_integ_sat;
   logic signed [CodeOffsetWidth-1:0] coast_loop;
@@ -100,14 +114,44 @@ module apd_dll_filter
   assign unused_cfg = ^hostif_filter_cfg.corr_shift;
 
   // GEAR HOLD
-  // Narrowing waits four slow-pole time constants of the pull-in loop, because
-  // the rate still held in the wide proportional term is lost when K1 drops.
+  // Narrowing waits for the end of the wide start and then four slow-pole time
+  // constants of the pull-in loop, because the rate still held in the wide
+  // proportional term is lost when K1 drops.
   assign hold_top = (GainShiftWidth + 1)'(hostif_filter_cfg.pull_kp_shift) + (GainShiftWidth + 1)'(HoldMargin);
   assign hold_diff = hold_top - (GainShiftWidth + 1)'(hostif_filter_cfg.pull_ki_shift);
   assign hold_shift = (hold_top <= (GainShiftWidth + 1)'(hostif_filter_cfg.pull_ki_shift)) ? '0
                     : (hold_diff > (GainShiftWidth + 1)'(HoldShiftMax)) ? HoldShiftWidth'(HoldShiftMax)
                     : HoldShiftWidth'(hold_diff);
-  assign hold_done = hold_count_q >= (HoldWidth'(1) << hold_shift);
+  assign wide_on = hostif_filter_cfg.pull_wide != '0;
+  assign hold_len = HoldWidth'(1) << hold_shift;
+  assign hold_end = wide_on ? hold_len << 1 : hold_len;
+  assign hold_done = hold_count_q >= hold_end;
+
+  // WIDE START
+  // The first updates after the off mode use pull_wide gears above the pull
+  // gains, widest first, so that the rate left by a neighbouring acquisition
+  // bin is taken up before the pull gains must hold it. The wide start lasts
+  // one hold length, and each gear takes half of what is left of it.
+  assign wide = wide_on & (hold_count_q < hold_len);
+  assign wide_shift = (hold_shift >= HoldShiftWidth'(hostif_filter_cfg.pull_wide)) ?
+      hold_shift + 1'b1 - HoldShiftWidth'(hostif_filter_cfg.pull_wide) : '0;
+  assign wide_units = WideUnitWidth'(hold_count_q >> wide_shift);
+
+  always_comb begin
+    wide_gear = hostif_filter_cfg.pull_wide;
+    for (int bit_index = 0; bit_index < WideUnitWidth; bit_index++) begin
+      if (wide_units[bit_index])
+        wide_gear = hostif_filter_cfg.pull_wide - PullWideWidth'(bit_index + 1);
+    end
+  end
+
+  // Wide shifts may pass the register range. The integral shift stops at
+  // WideShiftMax, which keeps D * 2^shift plus the integrator inside the adder.
+  assign ki_wide_full = (GainShiftWidth + 3)'(hostif_filter_cfg.pull_ki_shift) +
+      ((GainShiftWidth + 3)'(wide_gear) << 1) - 1'b1;
+  assign kp_wide = ShiftWidth'(hostif_filter_cfg.pull_kp_shift) + ShiftWidth'(wide_gear);
+  assign ki_wide = (ki_wide_full > (GainShiftWidth + 3)'(WideShiftMax)) ? ShiftWidth'(WideShiftMax)
+                 : ShiftWidth'(ki_wide_full);
 
   // GEAR LADDER
   // After the hold, track mode narrows one gear at a time, each gear halving K1
@@ -133,6 +177,19 @@ module apd_dll_filter
       hostif_filter_cfg.pull_ki_shift - (GainShiftWidth'(gear) << 1) : hostif_filter_cfg.track_ki_shift;
 
   // CLOSE
+  always_comb begin
+    if (wide) begin
+      kp_close = kp_wide;
+      ki_close = ki_wide;
+    end else if (mode_filter_track & hold_done) begin
+      kp_close = ShiftWidth'(kp_gear);
+      ki_close = ShiftWidth'(ki_gear);
+    end else begin
+      kp_close = ShiftWidth'(hostif_filter_cfg.pull_kp_shift);
+      ki_close = ShiftWidth'(hostif_filter_cfg.pull_ki_shift);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q   <= 1'b0;
@@ -142,8 +199,8 @@ module apd_dll_filter
     end else if (timer_filter_close) begin
       track_q   <= mode_filter_track;
       narrow_q  <= mode_filter_track & hold_done;
-      kp_gear_q <= (mode_filter_track & hold_done) ? kp_gear : hostif_filter_cfg.pull_kp_shift;
-      ki_gear_q <= (mode_filter_track & hold_done) ? ki_gear : hostif_filter_cfg.pull_ki_shift;
+      kp_gear_q <= kp_close;
+      ki_gear_q <= ki_close;
     end
   end
 

@@ -21,6 +21,7 @@ package apd_dll_pkg;
   localparam int unsigned SmoothShift = 6;
   localparam int unsigned HoldMargin = 2;  // narrowing starts after 4 slow-pole time constants
   localparam int unsigned HoldShiftMax = 20;
+  localparam int unsigned WideShiftMax = 34;  // gain shifts of the wide start
   localparam int unsigned LadderWidth = 24;  // track updates since the hold ended
   localparam int unsigned GearWidth = 5;
   localparam int unsigned CloseDelay = 8;  // cycles from the hsym strobe to the close

@@ -82,6 +82,7 @@ package apd_hostif_map_pkg;
 
       RegDllGain: begin
         data[4:0]   = cfg.dll.pull_kp_shift;
+        data[6:5]   = cfg.dll.pull_wide;
         data[12:8]  = cfg.dll.pull_ki_shift;
         data[20:16] = cfg.dll.track_kp_shift;
         data[28:24] = cfg.dll.track_ki_shift;
@@ -220,6 +221,7 @@ package apd_hostif_map_pkg;
 
       RegDllGain: begin
         next.dll.pull_kp_shift  = data[4:0];
+        next.dll.pull_wide      = data[6:5];
         next.dll.pull_ki_shift  = data[12:8];
         next.dll.track_kp_shift = data[20:16];
         next.dll.track_ki_shift = data[28:24];

@@ -210,6 +210,7 @@ package apd_hostif_pkg;
       pull_ki_shift: 5'd15,
       track_kp_shift: 5'd26,
       track_ki_shift: 5'd8,
+      pull_wide: 2'd3,
       settle_len: 8'd64,
       settle_thresh: 16'd4096,
       aid_ratio: 24'd787411,

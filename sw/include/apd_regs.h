@@ -337,11 +337,13 @@ enum apd_rx_state {
 #define APD_ACQ_HOLDIN_HOLDIN_SHIFT_SHIFT       16
 #define APD_ACQ_HOLDIN_HOLDIN_SHIFT_MASK        0x000F0000u
 #define APD_DLL_GAIN                            0x1C0u
-#define APD_DLL_GAIN_RESET                      0x081A0F1Du
-#define APD_DLL_GAIN_WRITABLE                   0x1F1F1F1Fu
+#define APD_DLL_GAIN_RESET                      0x081A0F7Du
+#define APD_DLL_GAIN_WRITABLE                   0x1F1F1F7Fu
 #define APD_DLL_GAIN_STRUCTURAL                 0x00000000u
 #define APD_DLL_GAIN_PULL_KP_SHIFT_SHIFT        0
 #define APD_DLL_GAIN_PULL_KP_SHIFT_MASK         0x0000001Fu
+#define APD_DLL_GAIN_PULL_WIDE_SHIFT            5
+#define APD_DLL_GAIN_PULL_WIDE_MASK             0x00000060u
 #define APD_DLL_GAIN_PULL_KI_SHIFT_SHIFT        8
 #define APD_DLL_GAIN_PULL_KI_SHIFT_MASK         0x00001F00u
 #define APD_DLL_GAIN_TRACK_KP_SHIFT_SHIFT       16
@@ -678,6 +680,7 @@ enum apd_rx_state {
   X(APD_ACQ_HOLDIN, acq, holdin_mult, 0, 16) \
   X(APD_ACQ_HOLDIN, acq, holdin_shift, 16, 4) \
   X(APD_DLL_GAIN, dll, pull_kp_shift, 0, 5) \
+  X(APD_DLL_GAIN, dll, pull_wide, 5, 2) \
   X(APD_DLL_GAIN, dll, pull_ki_shift, 8, 5) \
   X(APD_DLL_GAIN, dll, track_kp_shift, 16, 5) \
   X(APD_DLL_GAIN, dll, track_ki_shift, 24, 5) \

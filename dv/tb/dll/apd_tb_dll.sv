@@ -21,6 +21,7 @@ module apd_tb_dll
     input  logic        [ GainShiftWidth-1:0] cfg_pull_ki_shift,
     input  logic        [ GainShiftWidth-1:0] cfg_track_kp_shift,
     input  logic        [ GainShiftWidth-1:0] cfg_track_ki_shift,
+    input  logic        [  PullWideWidth-1:0] cfg_pull_wide,
     input  logic        [                7:0] cfg_settle_len,
     input  logic        [               15:0] cfg_settle_thresh,
     input  logic        [  AidRatioWidth-1:0] cfg_aid_ratio,
@@ -66,6 +67,7 @@ module apd_tb_dll
     hostif_dll_cfg.pull_ki_shift   = cfg_pull_ki_shift;
     hostif_dll_cfg.track_kp_shift  = cfg_track_kp_shift;
     hostif_dll_cfg.track_ki_shift  = cfg_track_ki_shift;
+    hostif_dll_cfg.pull_wide       = cfg_pull_wide;
     hostif_dll_cfg.settle_len      = cfg_settle_len;
     hostif_dll_cfg.settle_thresh   = cfg_settle_thresh;
     hostif_dll_cfg.aid_ratio       = cfg_aid_ratio;

@@ -52,6 +52,7 @@ int main(int argc, char **argv) {
   config.pull_ki_shift = static_cast<uint32_t>(cases.unsigned_integer("pull_ki_shift", 15));
   config.track_kp_shift = static_cast<uint32_t>(cases.unsigned_integer("track_kp_shift", 26));
   config.track_ki_shift = static_cast<uint32_t>(cases.unsigned_integer("track_ki_shift", 8));
+  config.pull_wide = static_cast<uint32_t>(cases.unsigned_integer("pull_wide", 3));
   config.settle_len = static_cast<uint32_t>(cases.unsigned_integer("settle_len", 64));
   config.settle_thresh = static_cast<uint32_t>(cases.unsigned_integer("settle_thresh", 4096));
   config.aid_ratio = static_cast<uint32_t>(cases.unsigned_integer("aid_ratio", 787411));
@@ -82,14 +83,16 @@ int main(int argc, char **argv) {
   const uint64_t slews = cases.unsigned_integer("slews", 0);
   const uint64_t reset_at = cases.unsigned_integer("reset_at", 0);  // reset in mid-run, 0 for none
   const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
+  const uint64_t wide_starts = cases.unsigned_integer("wide_starts", 0);  // whole wide starts the run must make
   const int64_t bin = cases.integer("bin", 0);  // code-rate bin, 2^-48 half-chip per sample
   const std::vector<StateStep> schedule = parse_schedule(cases.text("states", "3@0 4@1000"));
   RandomSource random(seed);
 
-  std::printf("case %s seed %llu cycles %llu gains pull %u/%u track %u/%u corr_shift %u amplitude %.1f noise %.1f\n",
-              cases.path().c_str(), (unsigned long long)seed, (unsigned long long)cycles, config.pull_kp_shift,
-              config.pull_ki_shift, config.track_kp_shift, config.track_ki_shift, config.corr_shift, amplitude,
-              noise_sigma);
+  std::printf(
+      "case %s seed %llu cycles %llu gains pull %u/%u wide %u track %u/%u corr_shift %u amplitude %.1f noise %.1f\n",
+      cases.path().c_str(), (unsigned long long)seed, (unsigned long long)cycles, config.pull_kp_shift,
+      config.pull_ki_shift, config.pull_wide, config.track_kp_shift, config.track_ki_shift, config.corr_shift,
+      amplitude, noise_sigma);
 
   Bench<Vapd_tb_dll> bench(context, cycles + reset_cycles + 100);
   uint64_t reset_checks = 0;
@@ -101,6 +104,7 @@ int main(int argc, char **argv) {
   bench->cfg_pull_ki_shift = config.pull_ki_shift;
   bench->cfg_track_kp_shift = config.track_kp_shift;
   bench->cfg_track_ki_shift = config.track_ki_shift;
+  bench->cfg_pull_wide = config.pull_wide;
   bench->cfg_settle_len = config.settle_len;
   bench->cfg_settle_thresh = config.settle_thresh;
   bench->cfg_aid_ratio = config.aid_ratio;
@@ -289,6 +293,11 @@ int main(int argc, char **argv) {
               (unsigned long long)board.mismatches());
   if (board.mismatches()) finish_fail("%llu mismatches", (unsigned long long)board.mismatches());
   if (model.updates() == 0) finish_fail("no loop update happened");
+  std::printf("updates %llu, of them in the wide start %llu (%llu per start)\n", (unsigned long long)model.updates(),
+              (unsigned long long)model.wide_updates(), (unsigned long long)dll_wide_updates(config));
+  if (model.wide_updates() < wide_starts * dll_wide_updates(config)) {
+    finish_fail("fewer than %llu whole wide starts were run", (unsigned long long)wide_starts);
+  }
   std::printf("PASS\n");
   return 0;
 }

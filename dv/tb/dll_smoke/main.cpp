@@ -211,6 +211,7 @@ int main(int argc, char** argv) {
   const int corr_shift = static_cast<int>(args.integer("corr_shift", 0));
   const bool trace = args.has("trace");
   const double window = args.number("window", 0.0);  // prints the code error per window of this length
+  const double window_max = args.number("window_max", 0.0);  // bound on every window mean after the first
   const double residual_rate = args.number("bin_residual", -1.0);
   apd::Rng rng(static_cast<uint64_t>(args.integer("seed", 1)), "dll_smoke");
   apd::Rng word_rng(static_cast<uint64_t>(args.integer("seed", 1)), "dll_smoke_word");
@@ -248,6 +249,7 @@ int main(int argc, char** argv) {
                          {5, static_cast<uint64_t>(args.integer("pull_ki", 15))},
                          {5, static_cast<uint64_t>(args.integer("track_kp", 26))},
                          {5, static_cast<uint64_t>(args.integer("track_ki", 8))},
+                         {2, static_cast<uint64_t>(args.integer("pull_wide", 3))},
                          {8, static_cast<uint64_t>(args.integer("settle_len", 64))},
                          {16, static_cast<uint64_t>(args.integer("settle_thresh", 4096))},
                          {24, aid_ratio},
@@ -306,6 +308,9 @@ int main(int argc, char** argv) {
   double window_sum = 0.0, window_square = 0.0, window_magnitude = 0.0;
   uint64_t window_count = 0;
   double window_end = window;
+  int window_index = 0;
+  double window_worst = 0.0;
+  double window_last = 0.0;
   uint64_t error_count = 0;
   double rate_sum = 0.0;
   double true_rate_sum = 0.0;
@@ -428,6 +433,9 @@ int main(int argc, char** argv) {
                           window_end, window_mean,
                           std::sqrt(std::max(0.0, window_square / window_count - window_mean * window_mean)),
                           -20.0 * std::log10(1.0 - window_magnitude / window_count));
+              if (window_index > 0) window_worst = std::max(window_worst, std::fabs(window_mean));
+              window_last = window_mean;
+              ++window_index;
               window_sum = window_square = window_magnitude = 0.0;
               window_count = 0;
               window_end += window;
@@ -581,6 +589,16 @@ int main(int argc, char** argv) {
   }
 
   // RESULTS
+  // The run ends one sample short of the last window boundary, so that window is closed here.
+  if (window > 0.0 && window_count > 0.5 * window * kSampleRate) {
+    const double window_mean = window_sum / window_count;
+    report.note("window to %.3f s: mean %.4f chip, rms about the mean %.4f chip, prompt loss %.3f dB", duration,
+                window_mean, std::sqrt(std::max(0.0, window_square / window_count - window_mean * window_mean)),
+                -20.0 * std::log10(1.0 - window_magnitude / window_count));
+    if (window_index > 0) window_worst = std::max(window_worst, std::fabs(window_mean));
+    window_last = window_mean;
+    ++window_index;
+  }
   report.note("compared %llu replica samples (phase, chips, shaped) and %llu discriminator updates with the models",
               static_cast<unsigned long long>(replica_checks), static_cast<unsigned long long>(disc_checks));
   CHECK(disc_checks > 100, "discriminator updates compared: %llu", static_cast<unsigned long long>(disc_checks));
@@ -617,6 +635,13 @@ int main(int argc, char** argv) {
     CHECK(std::fabs(rate - true_rate) <= rate_tol * std::fabs(true_rate) + 0.5,
           "code Doppler %.3f chip/s within %.0f%% of %.3f chip/s", rate, rate_tol * 100, true_rate);
     CHECK(settled_seen, "settled flag raised");
+  }
+  if (window_max > 0.0) {
+    report.note("largest window mean after the first window %.4f chip, last window %.4f chip", window_worst,
+                window_last);
+    CHECK(window_index >= 3, "code error windows measured: %d", window_index);
+    CHECK(window_worst < window_max, "every window mean after the first below %.3f chip (largest %.4f)",
+          window_max, window_worst);
   }
   if (track_at >= 0 || loss_at >= 0 || fast_at >= 0) {
     report.note("largest code error within 10 ms of a switch: %.4f chip", worst_after_switch);

@@ -138,7 +138,8 @@ const Layout kAcqCfg{{"seg_len", 7},       {"dwell_len", 16},  {"energy_shift", 
                      {"bin_step", 36},     {"bin_count", 6},   {"code_blocks", 10},
                      {"holdin_shift", 4},  {"holdin_mult", 16}};
 const Layout kDllCfg{{"pull_kp_shift", 5}, {"pull_ki_shift", 5}, {"track_kp_shift", 5},
-                     {"track_ki_shift", 5}, {"settle_len", 8},   {"settle_thresh", 16},
+                     {"track_ki_shift", 5}, {"pull_wide", 2},    {"settle_len", 8},
+                     {"settle_thresh", 16},
                      {"aid_ratio", 24},    {"corr_shift", 4}};
 const Layout kCarrierCfg{{"sweep_low", 32},      {"sweep_high", 32},     {"sweep_step", 24},
                          {"pull_k1", 16},        {"pull_k1_shift", 6},   {"pull_k2", 16},

@@ -55,6 +55,7 @@ inline const std::vector<ProfileField>& strong_signal_profile() {
 
       // Code loop
       {"DLL_GAIN.PULL_KP_SHIFT", 0x1Du},
+      {"DLL_GAIN.PULL_WIDE", 0x3u},
       {"DLL_GAIN.PULL_KI_SHIFT", 0xFu},
       {"DLL_GAIN.TRACK_KP_SHIFT", 0x1Au},
       {"DLL_GAIN.TRACK_KI_SHIFT", 0x8u},

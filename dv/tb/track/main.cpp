@@ -81,7 +81,8 @@ const std::vector<FieldSpec> kCodegenFields = {
 
 const std::vector<FieldSpec> kDllFields = {
     {"dll_pull_kp_shift", 5}, {"dll_pull_ki_shift", 5},  {"dll_track_kp_shift", 5},
-    {"dll_track_ki_shift", 5}, {"dll_settle_len", 8},    {"dll_settle_thresh", 16},
+    {"dll_track_ki_shift", 5}, {"dll_pull_wide", 2},     {"dll_settle_len", 8},
+    {"dll_settle_thresh", 16},
     {"dll_aid_ratio", 24},     {"dll_corr_shift", 4}};
 
 const std::vector<FieldSpec> kCarrierFields = {
@@ -121,6 +122,7 @@ Fields reset_fields() {
   f["dll_pull_ki_shift"] = RESET_FIELD(DLL_GAIN, PULL_KI_SHIFT);
   f["dll_track_kp_shift"] = RESET_FIELD(DLL_GAIN, TRACK_KP_SHIFT);
   f["dll_track_ki_shift"] = RESET_FIELD(DLL_GAIN, TRACK_KI_SHIFT);
+  f["dll_pull_wide"] = RESET_FIELD(DLL_GAIN, PULL_WIDE);
   f["dll_settle_len"] = RESET_FIELD(DLL_SETTLE, SETTLE_LEN);
   f["dll_settle_thresh"] = RESET_FIELD(DLL_SETTLE, SETTLE_THRESH);
   f["dll_aid_ratio"] = RESET_FIELD(DLL_AID_RATIO, AID_RATIO);
