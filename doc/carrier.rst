@@ -15,7 +15,7 @@ The design follows the Costas loop, sweep and lock detection sections of
 Volume I" (sections 4.1 to 4.5), with the changes below:
 
 - the arms are digital integrate-and-dump filters matched to the half-symbol,
-- the loop gain is normalized by the coherent arm power after preliminary lock,
+- the loop gain is normalized by the coherent arm power in track,
 - a split-arm frequency check rejects false locks one symbol rate off.
 
 The unit is split into four modules.
@@ -143,28 +143,39 @@ G is a 24-bit unsigned gain in Q4.20, reset to 1.0 and held between 2^-8 and
    err  = sat17(ref - (p >>> 10))
    G    = clamp(G + ((Gh * err) >>> (s + 5)), 2^12, 2^24 - 1)
 
-The noncoherent detector is used in CARRIER_SWEEP and CODE_PULLIN while
-preliminary lock is clear. From preliminary lock on, and in every state from
-CARRIER_VERIFY on, the coherent detector is used. The shift s is
-``agc_fast_shift`` below CARRIER_TRACK and ``agc_slow_shift`` from
-CARRIER_TRACK on.
+The noncoherent detector is used below CARRIER_TRACK and the coherent
+detector from CARRIER_TRACK on. The shift s is ``agc_slow_shift`` while
+``carrier_supervisor_settled`` is asserted and ``agc_fast_shift`` otherwise,
+so the coherent gain settles with the fast time constant before the slow one
+takes over.
 
 In steady state the noncoherent AGC holds the mean of I² + Q² at
 ``arm_ref`` x 2^10, and the coherent AGC holds the mean of I² - Q² (the signal
 power A²) at ``coh_ref`` x 2^10. The time constant of either is
 2^(s-1) x 8192 / ``ref`` updates.
 
-We use the coherent detector after preliminary lock because the noncoherent
-level is mostly noise at low C/N0. With a fixed I² + Q² the Costas slope would
-vary by a factor of 2.8 between 48.7 and 54.7 dB-Hz, while a fixed I² - Q²
-gives the same slope, and so the same BL, at every C/N0.
+We use the coherent detector in track because the noncoherent level is mostly
+noise at low C/N0. With a fixed I² + Q² the Costas slope would vary by a
+factor of 2.8 between 48.7 and 54.7 dB-Hz, while a fixed I² - Q² gives the
+same slope, and so the same BL, at every C/N0.
+
+The pull-in loop keeps the noncoherent detector through CARRIER_VERIFY on
+purpose. The coherent AGC raises the gain whenever the loop slips, which
+widens the loop and makes the next slip more likely. In the wide pull-in loop
+at 48.3 dB-Hz this runs away. In traced ``carrier_smoke`` runs with the
+coherent AGC in CARRIER_VERIFY, one slip took the gain from 1.2 to 14 within
+11 ms, the Doppler word wandered up to 5.6 kHz from a signal the loop had held,
+and the verify dump failed. The noncoherent gain does not depend on the loop
+phase, so a slip costs the dump only the few milliseconds the loop needs to
+pull in again. The track loop is three times narrower and slips far less often.
 
 Note that ``err`` is only saturated to its 17-bit operand. A clamp at
 ±``ref`` would make the AGC hold the median of p instead of its mean, and at
 48.3 dB-Hz the median of I² - Q² is well below the mean.
 
 The coherent AGC follows a signal that has faded towards its upper gain limit.
-The gain then recovers at the same rate when the signal returns.
+A fade that clears lock also clears settled, so the gain climbs and later
+recovers with the fast time constant.
 
 Costas discriminator
 --------------------
@@ -215,21 +226,23 @@ V2 the frequency change per update. Both saturate. V2 starts at zero on entry
 to CARRIER_TRACK.
 
 In the second-order states V1 is also held to ±2^17 Doppler LSB (±10.17 kHz),
-so ``bound`` saturates it to the range -2^49 to 2^49 - 1 of Q32.32. On noise,
-after a false preliminary lock, the coherent AGC raises the gain towards its
-limit and the pull-in loop would otherwise wander tens of kHz in one verify
-dump. The bound is relative to the sweep register, which stays inside the sweep
-limits, so the Doppler word stays within the sweep range plus 10.17 kHz and the
-proportional term. A true pull-in needs far less. The loop follows the sweep
+so ``bound`` saturates it to the range -2^49 to 2^49 - 1 of Q32.32. This keeps
+the pull-in loop near the sweep whatever it meets on noise after a false
+preliminary lock. The bound is relative to the sweep register, which stays
+inside the sweep limits, so the Doppler word stays within the sweep range plus
+10.17 kHz and the proportional term. A true pull-in needs far less. The loop follows the sweep
 with a lag of a few hundred Hz before the short dump stops it, and a fast pass
 starts within the frequency change of a short dropout. CARRIER_TRACK has no
 bound, because the Doppler of a pass can drift across the whole range while it
 is tracked.
 
-Note that the bound holds V1 only. On noise the coherent AGC can reach its gain
-limit, the Costas error then saturates, and the proportional term moves the
-Doppler word by up to about 300 kHz for single updates. The mean frequency
-stays inside the bound.
+Note that the bound holds V1 only. When the Costas error saturates, the
+proportional term moves the Doppler word by g1 x 32767 LSB for one update,
+which needs an arm gain far above its level on noise. The noncoherent AGC
+never reaches it below CARRIER_TRACK. After the signal is lost in
+CARRIER_TRACK the coherent AGC climbs towards its limit, and single updates can
+then move the Doppler word by up to 115 kHz (computed, not measured) until the
+supervisor leaves the state.
 
 V1 enters CARRIER_TRACK as its average over CARRIER_VERIFY instead of its last
 value. The wide pull-in loop leaves about 100 Hz rms of noise on V1 at
@@ -271,10 +284,14 @@ coherent AGC. It has no steady-state error for a constant Doppler rate, so the
 500 Hz/s of the specification costs no phase. The second-order pull-in loop is
 designed with ζ = 0.707 at 48.3 dB-Hz.
 
-Note that Kd in the sweep depends on η. We set ``coh_ref`` to
-η(48.3 dB-Hz) x ``arm_ref``, so the pull-in loop has the same gain in the
-sweep at 48.3 dB-Hz as in CARRIER_VERIFY at any C/N0. At higher C/N0 the sweep
-loop is wider (5700 Hz at 60 dB-Hz with the design-point gains).
+Note that Kd in CARRIER_SWEEP and CARRIER_VERIFY depends on η. We set
+``coh_ref`` to η(48.3 dB-Hz) x ``arm_ref``, so the pull-in loop at
+48.3 dB-Hz has the detector slope that CARRIER_TRACK has at any C/N0. At
+higher C/N0 the pull-in loop is wider (5700 Hz at 60 dB-Hz with the
+design-point gains). On the entry into CARRIER_TRACK the coherent AGC then
+lowers the gain by η/η(48.3 dB-Hz) in power, a factor of 3 at 54.7 dB-Hz, with
+the fast time constant of 946 updates (2.2 ms), so the step has decayed
+within the 9.5 ms of ``settle_len`` at the design point.
 
 Sweep
 -----
@@ -496,7 +513,7 @@ Doppler word is a frequency error below 0.08 Hz, which V1 removes. The total
 quantization noise of the unit is therefore negligible against the 10 %
 jitter budget. The largest fixed-point effect is the coherent AGC gain error
 (17 % rms for a time constant of 946 updates at 48.3 dB-Hz), which moves BL by
-the same fraction. In CARRIER_TRACK the slow AGC reduces it to 6 %.
+the same fraction. Once tracking has settled the slow AGC reduces it to 6 %.
 
 Configuration
 -------------
@@ -520,8 +537,8 @@ Field                Bits    Meaning
 ``arm_shift``        5       part sum shift to 16 bits
 ``arm_ref``          16      noncoherent AGC level, 2^10 LSB² units
 ``coh_ref``          16      coherent AGC level, 2^10 LSB² units
-``agc_fast_shift``   5       AGC shift below CARRIER_TRACK
-``agc_slow_shift``   5       AGC shift from CARRIER_TRACK on
+``agc_fast_shift``   5       AGC shift while tracking has not settled
+``agc_slow_shift``   5       AGC shift while tracking has settled
 ``prelock_len``      12      half-symbols per short dump, 0 acts as 1
 ``verify_len``       16      half-symbols per long dump, 0 acts as 1
 ``prelock_frac``     8       short threshold, 2^-8 units
@@ -594,11 +611,103 @@ CARRIER_SWEEP timeout above 2.0 s plus the time spent in failed
 verifications, and the design point uses 3.0 s. A verification takes one long
 dump (19 ms), and settled follows 9.5 ms of lock in track.
 
-At 48.3 dB-Hz the short dump has a false-alarm probability of 1.2 % and a
-detection probability of 90 % per dump while the loop holds the signal. The
-long dump rejects noise at 4.5 standard deviations and passes a true lock at
-5.6. Other symbol rates use the same equations with the Th of that rate, and with
+Other symbol rates use the same equations with the Th of that rate, and with
 ``coh_ref`` recomputed from η(48.3 dB-Hz) at that Th.
+
+Acquisition at the design point
+-------------------------------
+
+The dump thresholds are set for 48.3 dB-Hz. In pull-in the code loop can leave
+the prompt below that level, so we also give their margins with the prompt
+0.5 dB to 2 dB down. The figures treat each dump sum as Gaussian and take the
+2φ jitter of the pull-in loop as 35° rms at 48.3 dB-Hz, scaled with
+(1 + 1/(2 SNRh)) / (C/N0) at the other levels. They assume that the loop holds
+the signal for the whole dump.
+
+===========  ===========  ==========  ===========  ================
+Prompt loss  C/P in lock  Short dump  Long dump    Long dump
+                          detection   margin (sd)  fails a true lock
+===========  ===========  ==========  ===========  ================
+0 dB         0.112        0.92        5.7          7 x 10^-9
+0.5 dB       0.098        0.81        4.3          8 x 10^-6
+1 dB         0.084        0.67        3.1          1 x 10^-3
+1.5 dB       0.072        0.52        1.9          0.03
+2 dB         0.060        0.37        0.85         0.20
+===========  ===========  ==========  ===========  ================
+
+Noise alone passes a short dump with probability 0.012, which gives 5.2 false
+preliminary locks per second of sweep, each of which stops the sweep for one
+verify dump (19 ms). Noise passes the long dump at 4.6 standard deviations,
+and the false-lock check must pass as well. The thresholds therefore leave
+margin for 1 dB of prompt loss. At 2 dB one true verification in five fails.
+
+We measured acquisition on ``carrier_smoke`` with the design-point registers at
+48.3 dB-Hz, 500 Hz/s and the sweep starting from zero (``+prompt_loss`` lowers
+the signal). A verification counts as near the signal when the mean NCO
+frequency over its dump is within 1 kHz of the signal. The rows marked
+coherent were run on a copy of the unit with the coherent AGC in
+CARRIER_VERIFY. The 3 kHz runs last 0.1 s and the 13 kHz runs 0.6 s (1.2 s with
+the coherent AGC, one of them stopped at 0.8 s).
+
+==============  ===========  ====  =======  =============  ==========  =============
+Signal, loss    AGC in       Runs  Reached  Failed         Passes      Median time
+                verify                      verifications  with no     to track
+                                            (near signal)  prelock
+==============  ===========  ====  =======  =============  ==========  =============
+3 kHz, 0 dB     coherent     10    10       1 (1)          0           0.036 s
+3 kHz, 1 dB     coherent     10    5        15 (8)         1           0.040 s
+3 kHz, 0 dB     noncoherent  10    10       1 (1)          0           0.036 s
+3 kHz, 1 dB     noncoherent  10    9        2 (1)          1           0.040 s
+13 kHz, 0 dB    coherent     3     3        2 (1)          0           0.126 s
+13 kHz, 0.5 dB  coherent     3     3        1 (1)          0           0.126 s
+13 kHz, 1 dB    coherent     3     2        6 (4)          0           0.129 s
+13 kHz, 0 dB    noncoherent  4     4        2 (0)          0           0.119 s
+13 kHz, 0.5 dB  noncoherent  4     4        1 (1)          0           0.124 s
+13 kHz, 1 dB    noncoherent  4     3        8 (3)          0           0.135 s
+==============  ===========  ====  =======  =============  ==========  =============
+
+Reached counts the runs that entered CARRIER_TRACK, and the median time to
+CARRIER_TRACK is taken from the start of the sweep. The 3 kHz runs used seeds
+41 to 50 and the 13 kHz runs seeds 31 to 34 (31 to 33 with the coherent AGC).
+
+With the coherent AGC in CARRIER_VERIFY most failures near the signal came
+from the pull-in loop. A single slip made the gain run away (see Arm
+normalization and AGC), and a 1 dB loss made that the common case. With the
+noncoherent AGC the 3 kHz runs lost that failure mode, but the 13 kHz runs
+show that the thresholds themselves have less margin than the table above
+gives.
+
+- At 1 dB, 3 of 15 verifications with the loop on the signal (mean frequency
+  within 125 Hz) failed, and 1 of 5 at 0.5 dB. The passing verify dumps read a
+  mean C/P (``lock_metric``) of 0.101 at 0 dB (14 dumps) and 0.076 at 1 dB
+  (12 dumps), 10 % below the estimate although the failing dumps are left
+  out. The pull-in loop therefore jitters more than 35° in CARRIER_VERIFY, and
+  at 1 dB the long dump fails a true lock far more often than one in a
+  thousand.
+- A failed verification resumes the sweep from S, which can lie a few kHz
+  past the signal, since the loop held the signal with V1 while the sweep moved
+  on before the short dump stopped it. At 1 dB (seed 34) the sweep resumed
+  above the signal and left it, and the next pass comes about 0.8 s later.
+- At 3 kHz, seed 48 failed once at 0 dB and once at 1 dB while the loop still
+  pulled in (mean frequency 370 and 580 Hz off over the dump). Both times the
+  sweep resumed at the signal and locked 21 ms later.
+- One pass at 1 dB (seed 47) crossed the signal with no preliminary lock. The
+  loop held the signal for 3.5 ms only, and the next pass costs a full
+  triangle.
+- One entry into CARRIER_TRACK at 1 dB (13 kHz, seed 32) slipped 31 times in
+  20 ms and lost lock at the first monitor dump. With the coherent AGC two of
+  five entries at 3 kHz and 1 dB did the same.
+
+We have not changed the thresholds. With ``lock_frac`` lowered from 13 to 10
+(``+lock_frac_word=10``), the failed verifications of seeds 32 and 34 with the
+loop on the signal failed again, so in those dumps the loop slipped rather
+than meeting a threshold set too high. A narrower loop in CARRIER_VERIFY than
+the 1500 Hz pull-in loop, and a sweep that resumes from the averaged loop
+frequency after a failed verification, are the candidates. Neither has been
+tried.
+
+Noise alone gave 7 false preliminary locks in the 1.46 s of
+``carrier_smoke.sweep_full_48``, against 7.6 from the short-dump estimate.
 
 Verification
 ------------
@@ -643,17 +752,20 @@ word in CODE_PULLIN outside a fast pass, and the latencies of the Doppler word
 and the lock flags. The fast-pass tests also check the stored word on the
 Doppler output in every cycle of PN_VERIFY and CODE_PULLIN after the first.
 The wander tests set the proportional gain to zero, so that the Doppler word is
-S + V1 and the bound can be judged exactly.
+S + V1 and the bound can be judged exactly. Every test reports its preliminary
+locks, its failed verifications and the time from the start of the sweep to
+CARRIER_TRACK. The ``sweep_13k`` tests lower the signal with ``+prompt_loss``
+to stand for the code error of pull-in.
 
 =====================  =====================================================================  ===========================================
 Test                   Case                                                                   Result
 =====================  =====================================================================  ===========================================
-pullin_60              60 dB-Hz, 3 kHz, 500 Hz/s, strong-signal settings                      locked, 2φ 3.8° rms, mean -0.8°, 0.3 Hz
-sweep_51               51.3 dB-Hz, 12 kHz, 500 Hz/s, design-point registers                   locked at 0.083 s, 2φ 11.5° rms, 0.6 Hz
-pullin_48              48.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  locked, 2φ 20.2° rms over 0.1 s, 0.1 Hz
+pullin_60              60 dB-Hz, 3 kHz, 500 Hz/s, strong-signal settings                      locked, 2φ 4.1° rms, mean -0.9°, 0.3 Hz
+sweep_51               51.3 dB-Hz, 12 kHz, 500 Hz/s, design-point registers                   locked at 0.083 s, 2φ 11.1° rms, 0.4 Hz
+pullin_48              48.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  locked, 2φ 19.7° rms over 0.1 s, 0.1 Hz
 falselock_50k          50 ksym/s, 54.7 dB-Hz, offset 51 kHz (false point at 1 kHz)            8 false locks rejected at 996 to 1005 Hz,
                                                                                               sweep resumed, never verified
-truelock_50k           50 ksym/s, 54.7 dB-Hz, 1 kHz                                           locked, no rejection, 2φ 4.4° rms
+truelock_50k           50 ksym/s, 54.7 dB-Hz, 1 kHz                                           locked, no rejection, 2φ 4.3° rms
 reset_60               reset in track with a sample in the first cycle after it               outputs zero in reset, locked again
 reentry_60             return to CARRIER_SWEEP from track at 12 kHz                           Doppler continuous, prelock after 0.6 ms
 beatnote_54            open loop, 54.7 dB-Hz, the sweep passes 2.5 kHz twice                  prelock at 2275 and 2313 Hz, both
@@ -666,12 +778,18 @@ fast_reacq_timeout     open loop, stored word 2.5 kHz, fast timeout in CARRIER_S
                                                                                               from the stored word
 fast_reacq_60          60 dB-Hz, 3 kHz, 500 Hz/s, PN dropout in track, 1 ms of PN_VERIFY      prelock 0.6 ms into CARRIER_SWEEP,
                        and 2 ms of CODE_PULLIN in the fast pass                               locked, 2φ 2.8° rms, no full sweep
-fast_reacq_carrier_60  as fast_reacq_60, carrier dropout straight into CARRIER_SWEEP          prelock after 0.6 ms, locked, 2φ 2.2° rms
-wander_bound           noise only, short threshold 0.02, sweep held at zero                   4 failed verifications, V1 stopped at
-                                                                                              -131072 and +131071
+fast_reacq_carrier_60  as fast_reacq_60, carrier dropout straight into CARRIER_SWEEP          prelock after 0.6 ms, locked, 2φ 2.3° rms
+wander_bound           noise only, short threshold 0.02, sweep held at zero, integral gain    4 failed verifications, V1 stopped at
+                       of a 20 kHz loop                                                       -131072 and +131071
 wander_sweep           noise only, short threshold 0.02, sweep across ±4 kHz                  4 failed verifications, Doppler word
                                                                                               within the range and the bound
-phase_51               51.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  no slip, φ 5.70° rms, cos loss 0.043 dB
+phase_51               51.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  no slip, φ 5.72° rms, cos loss 0.043 dB
+sweep_13k_48           48.3 dB-Hz, 13 kHz, 500 Hz/s, design-point registers, sweep from zero  CARRIER_TRACK 0.111 s after the sweep
+                                                                                              start, no failed verification, 2φ
+                                                                                              20.6° rms
+sweep_13k_48_loss1     as sweep_13k_48 with the prompt 1 dB down                              CARRIER_TRACK 0.123 s after the sweep
+                                                                                              start, no failed verification, 2φ
+                                                                                              24.8° rms
 =====================  =====================================================================  ===========================================
 
 Whether a beat note crosses the short threshold depends on the carrier phase
@@ -691,7 +809,7 @@ reset values, 500 Hz/s of Doppler rate and no phase steps.
 ==========================================  =================  =================  ==========================
 Run                                         φ rms              Worst 1 ms block   Slips, cos loss
 ==========================================  =================  =================  ==========================
-``carrier_smoke.phase_51``, 0.2 s           5.70°              13.2°              none, 0.043 dB
+``carrier_smoke.phase_51``, 0.2 s           5.72°              13.2°              none, 0.043 dB
 ``track`` bench, jitter case at 51.3 dB-Hz  6.20° (model       not measured       not measured, 0.051 dB
 with the 48.3 dB-Hz columns, 0.1 s          6.06°)                                from the rms
 ==========================================  =================  =================  ==========================
@@ -716,13 +834,30 @@ the V1 bound, the V1 average and the fast pass, which add a 34-bit average
 with a 13-bit count and a 64-bit mux ahead of the V1 adder. They have not been
 synthesized on their own.
 
+Release runs
+~~~~~~~~~~~~
+
+The full-range sweeps at 48.3 dB-Hz are too long for ``make test`` and run in
+``make release``. Both start the sweep at zero, so it goes up to +60 kHz and
+comes back down to the signal.
+
+===============================  ======================  =============================================
+Run                              Signal                  Result
+===============================  ======================  =============================================
+``carrier_smoke.sweep_full_48``  -55 kHz, 500 Hz/s       passes. CARRIER_TRACK 1.593 s after the sweep
+                                                         start, 7 failed verifications on noise, 2φ
+                                                         24.3° rms over 0.1 s, mean 1.5°, NCO 0.29 Hz
+                                                         off
+``track.track_sweep_full_48``    -50 kHz, 500 Hz/s,      fails on the code error (0.268 chip in a
+                                 code aiding off         10 ms block against 0.2). The carrier locked
+                                                         at 1.549 s at -49.2 kHz after 7 failed
+                                                         verifications on noise and held, 2φ 22.98°
+                                                         rms against 27.65° for the model
+===============================  ======================  =============================================
+
 Not yet run
 ~~~~~~~~~~~
 
-- a full pass across ±60 kHz at 48.3 dB-Hz (``sweep_full_48`` in
-  ``dv/tb/carrier_smoke/release.txt``, run by ``make release``),
-- ``track.track_sweep_full_48`` with the V1 bound, the fold rule and the V1
-  average (it lost lock after verification near -49.2 kHz before them),
 - a measured slip rate at the entry into CARRIER_TRACK. The RTL slipped in
   none of 9 pull-ins at 48.3 dB-Hz without the average and none of 7 with it,
   too few to confirm the estimate of the loop-equation simulation,

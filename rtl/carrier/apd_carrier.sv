@@ -133,6 +133,7 @@ module apd_carrier
       .carrier_loop_stored      (supervisor_carrier_reacq.doppler),
       .lockdet_loop_prelock     (carrier_supervisor_prelock),
       .lockdet_loop_lock        (carrier_supervisor_lock),
+      .lockdet_loop_settled     (carrier_supervisor_settled),
       .lockdet_loop_skip        (lockdet_loop_skip),
       .lockdet_loop_clear       (lockdet_loop_clear),
       .carrier_chain_doppler    (carrier_chain_doppler),

@@ -16,6 +16,7 @@ module apd_carrier_loop
     input  logic signed [ DopplerWidth-1:0] carrier_loop_stored,
     input  logic                            lockdet_loop_prelock,
     input  logic                            lockdet_loop_lock,
+    input  logic                            lockdet_loop_settled,
     input  logic                            lockdet_loop_skip,
     input  logic                            lockdet_loop_clear,         // verification failed
     output logic signed [ DopplerWidth-1:0] carrier_chain_doppler,
@@ -90,6 +91,8 @@ module apd_carrier_loop
   logic fold_pending_q;
   logic load_pending_q;
 
+  // The pull-in loop keeps the noncoherent AGC through CARRIER_VERIFY, because
+  // a coherent AGC raises the gain on every slip and runs away at 48.3 dB-Hz.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_on_q           <= 1'b0;
@@ -106,8 +109,8 @@ module apd_carrier_loop
     end else if (start) begin
       loop_on_q           <= carrier_loop_on;
       third_order_q       <= carrier_loop_track_on;
-      coherent_q          <= lockdet_loop_prelock | carrier_loop_verify_on;
-      agc_slow_q          <= carrier_loop_track_on;
+      coherent_q          <= carrier_loop_track_on;
+      agc_slow_q          <= lockdet_loop_settled;
       open_q              <= ~carrier_loop_on | lockdet_loop_skip;
       reset_integrators_q <= clear_pending_q | fold_pending_q;
       fold_q              <= fold_pending_q & ~clear_pending_q & ~load_pending_q;

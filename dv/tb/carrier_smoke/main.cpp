@@ -97,8 +97,9 @@ Gain split_gain(double gain) {
 #define RESET_FIELD(reg, field) \
   static_cast<uint64_t>((APD_##reg##_RESET & APD_##reg##_##field##_MASK) >> APD_##reg##_##field##_SHIFT)
 
-// Design-point settings, which are the register reset values, in configuration order
-void configure_design_point(Vapd_carrier& top) {
+// Design-point settings, which are the register reset values, in configuration order. A
+// positive lock_frac (2^-8 units) replaces the long-dump threshold.
+void configure_design_point(Vapd_carrier& top, int64_t lock_frac) {
   pack(top.hostif_carrier_cfg,
        {{32, RESET_FIELD(CR_SWEEP_LOW, SWEEP_LOW)},
         {32, RESET_FIELD(CR_SWEEP_HIGH, SWEEP_HIGH)},
@@ -121,11 +122,12 @@ void configure_design_point(Vapd_carrier& top) {
         {12, RESET_FIELD(CR_LOCK_LEN, PRELOCK_LEN)},
         {16, RESET_FIELD(CR_LOCK_LEN, VERIFY_LEN)},
         {8, RESET_FIELD(CR_LOCK_FRAC, PRELOCK_FRAC)},
-        {8, RESET_FIELD(CR_LOCK_FRAC, LOCK_FRAC)},
+        {8, lock_frac > 0 ? static_cast<uint64_t>(lock_frac) : RESET_FIELD(CR_LOCK_FRAC, LOCK_FRAC)},
         {8, RESET_FIELD(CR_LOCK_FRAC, FALSELOCK_FRAC)},
         {16, RESET_FIELD(CR_SETTLE, SKIP_LEN)},
         {16, RESET_FIELD(CR_SETTLE, SETTLE_LEN)}});
-  apd::Report::get().note("config: register reset values (design point)");
+  apd::Report::get().note("config: register reset values (design point)%s",
+                          lock_frac > 0 ? ", lock_frac replaced" : "");
 }
 
 // STIMULUS AND LOOP SETTINGS
@@ -172,6 +174,9 @@ struct Scenario {
   double fast_timeout_s;
   bool has_stored;
   double stored_hz;
+  double prompt_loss_db;
+  double near_hz;
+  double track_max_s;
 };
 
 Scenario read_scenario(const apd::Plusargs& args) {
@@ -218,6 +223,9 @@ Scenario read_scenario(const apd::Plusargs& args) {
   s.fast_timeout_s = args.number("fast_timeout", 1.0);
   s.has_stored = args.has("stored");
   s.stored_hz = args.number("stored", 0.0);
+  s.prompt_loss_db = args.number("prompt_loss", 0.0);
+  s.near_hz = args.number("near", 1000.0);
+  s.track_max_s = args.number("track_max", 0.0);
   return s;
 }
 
@@ -274,7 +282,8 @@ class Baseband {
  public:
   Baseband(const Scenario& s, uint64_t seed)
       : s_(s), rng_(seed, "carrier_smoke"),
-        amplitude_(kNoiseRms * std::sqrt(2.0 * std::pow(10.0, s.cn0_db / 10.0) / kSampleRate)),
+        amplitude_(kNoiseRms * std::sqrt(2.0 * std::pow(10.0, (s.cn0_db - s.prompt_loss_db) / 10.0) /
+                                         kSampleRate)),
         delay_(kFrontEndDelay, 0) {}
 
   struct Sample {
@@ -382,7 +391,7 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vapd_carrier>(context.get());
   const std::string settings = args.text("settings", "computed");
   if (settings == "design_point") {
-    configure_design_point(*top);
+    configure_design_point(*top, args.integer("lock_frac_word", 0));
   } else if (settings == "computed") {
     configure(*top, s);
   } else {
@@ -504,6 +513,25 @@ int main(int argc, char** argv) {
   int32_t pullin_high = 0, pullin_low = 0;
   uint64_t outside_bound = 0;
   int failed_verifications = 0;
+
+  // Verifications judged by their mean NCO frequency against the signal
+  int near_failures = 0, far_locks = 0;
+  double sweep_start_time = -1.0, track_time = -1.0;
+
+  // Lock metric of each long dump that reaches the status. A failed verify dump never does, because
+  // the return to CARRIER_SWEEP restarts the detector before the metric is formed.
+  std::vector<double> verify_metrics, monitor_metrics;
+  bool verify_dump_open = false;
+
+  // Sweep capture, from 0.5 ms means of the Doppler word against the signal before the first lock
+  constexpr uint64_t kHoldBlock = 10417;
+  constexpr double kHoldTolerance = 300.0;  // Hz, the sweep alone stays this close for about 5 ms
+  double hold_sum = 0.0;
+  uint64_t hold_count = 0;
+  int hold_blocks = 0, hold_run = 0, hold_longest = 0;
+  const bool trace = args.has("trace");
+  double trace_sum = 0.0, trace_phase = 0.0;
+  uint64_t trace_count = 0;
   const int32_t sweep_low_word = word(s.sweep_low_hz);
   const int32_t sweep_high_word = word(s.sweep_high_hz);
 
@@ -682,18 +710,25 @@ int main(int argc, char** argv) {
       if (prelock && !last_prelock && fast && fast_prelock_time < 0.0) fast_prelock_time = now;
       if (prelock && !last_prelock) {
         ++prelock_rises;
+        verify_dump_open = true;
         if (!prelock_seen) prelock_time = now;
         prelock_seen = true;
       }
-      if (!prelock && last_prelock && !lock) {
+      // A monitor dump that fails in track clears lock as well and is counted as a lock loss
+      if (!prelock && last_prelock && !lock && !last_lock) {
         ++failed_verifications;
         const double verify_mean = verify_count ? verify_sum / verify_count : 0.0;
+        const bool near = std::fabs(verify_mean - sample.true_frequency) < s.near_hz;
+        if (near) ++near_failures;
         failures.push_back({now, verify_mean, direction_at_prelock});
-        report.note("verification failed at %.4f s, mean NCO in verify %.1f Hz", now, verify_mean);
+        report.note("verification failed at %.4f s, mean NCO in verify %.1f Hz, signal %.1f Hz", now,
+                    verify_mean, sample.true_frequency);
       }
       if (lock && !last_lock && !lock_seen) {
         lock_seen = true;
         lock_time = now;
+        const double verify_mean = verify_count ? verify_sum / verify_count : 0.0;
+        if (std::fabs(verify_mean - sample.true_frequency) >= s.near_hz) ++far_locks;
         // Three quarters into the first monitor dump, which then still passes
         if (s.phase_step_cycles != 0.0) {
           phase_step_time = now + 0.75 * s.verify_len / (2.0 * s.symbol_rate);
@@ -704,8 +739,17 @@ int main(int argc, char** argv) {
       last_lock = lock;
 
       const int falselocks = static_cast<int>(top->carrier_hostif_status[0] & 0xff);
-      metric_now = static_cast<int16_t>((top->carrier_hostif_status[0] >> 24) |
-                                         ((top->carrier_hostif_status[1] & 0xff) << 8));
+      const int metric_read = static_cast<int16_t>((top->carrier_hostif_status[0] >> 24) |
+                                                    ((top->carrier_hostif_status[1] & 0xff) << 8));
+      if (metric_read != metric_now) {
+        if (verify_dump_open) {
+          verify_metrics.push_back(metric_read / 32768.0);
+          verify_dump_open = false;
+        } else if (lock_seen && state >= kCarrierTrack) {
+          monitor_metrics.push_back(metric_read / 32768.0);
+        }
+      }
+      metric_now = metric_read;
       if (state == kCarrierVerify) {
         verify_sum += doppler_now * kDopplerLsb;
         ++verify_count;
@@ -786,6 +830,8 @@ int main(int argc, char** argv) {
         report.note("%.4f s: %s -> %s%s, NCO at %.1f Hz", now, state_name(state),
                     state_name(next_state), next_fast ? " (fast)" : "", doppler_now * kDopplerLsb);
         if (next_state == kCarrierSweep && next_fast) fast_sweep_time = now;
+        if (next_state == kCarrierSweep && sweep_start_time < 0.0) sweep_start_time = now;
+        if (next_state == kCarrierTrack && track_time < 0.0) track_time = now;
         state = next_state;
         fast = next_fast;
         entry = true;
@@ -793,6 +839,33 @@ int main(int argc, char** argv) {
         cycles_in_state = 0;
         verify_sum = 0.0;
         verify_count = 0;
+      }
+    }
+
+    if (trace && state >= kCarrierSweep && state <= kCarrierTrack) {
+      trace_sum += doppler * kDopplerLsb - sample.true_frequency;
+      trace_phase += std::cos(sample.phase_error);
+      if (++trace_count == kHoldBlock) {
+        report.note("trace %.4f s %s: NCO %+.1f Hz from the signal, mean cos 2phi %+.3f, arm gain %.3f, prelock %d",
+                    now, state_name(state), trace_sum / kHoldBlock, trace_phase / kHoldBlock,
+                    ((top->carrier_hostif_status[0] >> 8) & 0xffff) / 4096.0,
+                    static_cast<int>(top->carrier_supervisor_prelock));
+        trace_sum = trace_phase = 0.0;
+        trace_count = 0;
+      }
+    }
+
+    if (!lock_seen && state == kCarrierSweep) {
+      hold_sum += doppler * kDopplerLsb - sample.true_frequency;
+      if (++hold_count == kHoldBlock) {
+        if (std::fabs(hold_sum / kHoldBlock) < kHoldTolerance) {
+          ++hold_blocks;
+          hold_longest = std::max(hold_longest, ++hold_run);
+        } else {
+          hold_run = 0;
+        }
+        hold_sum = 0.0;
+        hold_count = 0;
       }
     }
 
@@ -872,6 +945,34 @@ int main(int argc, char** argv) {
   if (entries > 0) {
     report.note("%d entries into CARRIER_TRACK, %d slips of the prompt phase in the first %.0f ms after them",
                 entries, entry_slips, 1e3 * kEntryWindow);
+  }
+  const double time_to_track = track_time >= 0.0 ? track_time - sweep_start_time : -1.0;
+  report.note("acquisition: %d preliminary locks, %d failed verifications (%d within %.0f Hz of the signal), "
+              "%d locks away from the signal, CARRIER_TRACK %.4f s after the sweep started",
+              prelock_rises, failed_verifications, near_failures, s.near_hz, far_locks, time_to_track);
+  const auto summary = [&report](const char* name, const std::vector<double>& values) {
+    if (values.empty()) return;
+    double sum = 0.0, square = 0.0, low = values.front();
+    for (double value : values) {
+      sum += value;
+      square += value * value;
+      low = std::min(low, value);
+    }
+    const double mean = sum / values.size();
+    const double spread = values.size() > 1 ? std::sqrt(std::max(0.0, (square - sum * mean) / (values.size() - 1))) : 0.0;
+    report.note("%s lock metric C/P: %zu dumps, mean %.4f, sd %.4f, lowest %.4f", name, values.size(), mean,
+                spread, low);
+  };
+  report.note("sweep: NCO within %.0f Hz of the signal for %.1f ms before the first lock, longest run %.1f ms",
+              kHoldTolerance, 0.5 * hold_blocks, 0.5 * hold_longest);
+  summary("verify", verify_metrics);
+  summary("monitor", monitor_metrics);
+  if (s.track_max_s > 0.0) {
+    CHECK(time_to_track >= 0.0 && time_to_track < s.track_max_s,
+          "CARRIER_TRACK within %.3f s of the sweep start (%.4f s)", s.track_max_s, time_to_track);
+    CHECK(near_failures == 0 && far_locks == 0,
+          "no verification near the signal failed (%d) and no lock away from it (%d)", near_failures,
+          far_locks);
   }
   if (args.has("entry_slips")) {
     CHECK(entries > 0 && entry_slips == 0, "no slip of the prompt phase after entering CARRIER_TRACK (%d in %d entries)",
