@@ -3,8 +3,9 @@ Symbol synchronizer
 
 The symbol synchronizer (``apd_symsync``) owns the symbol timing NCO, which
 produces every half-symbol strobe in the receiver. Two loops steer that NCO.
-From CODE_PULLIN to CARRIER_TRACK a noncoherent half-symbol timing loop uses
-short early and late windows on the complex prompt. In SYMBOL_SYNC and
+From CODE_PULLIN to CARRIER_TRACK a noncoherent half-symbol timing loop
+correlates a short window across each boundary with the difference of the
+windows on either side, on the complex prompt. In SYMBOL_SYNC and
 DATA_VALID a data-transition tracking loop (DTTL) on the in-phase prompt takes
 over. The DTTL side also resolves the half-symbol ambiguity, holds the soft
 symbol amplitude and delivers one 6-bit soft symbol per symbol.
@@ -109,58 +110,105 @@ a member sample whose successor leaves the range or wraps into the next one.
 With ``quarter = min(12 * hsym_rate, 2^30)`` (a quarter of a 48-sample window)
 and ``mid = 2^(32 - dttl_window)``, the windows are:
 
-========== ============================= =========================================
-Window     Positions                     Use
-========== ============================= =========================================
-A          ``[-3 quarter, -quarter)``    noncoherent, complex
-B1         ``[-quarter, 0)``             noncoherent, complex, closes on the strobe
-B2         ``[0, quarter)``              noncoherent, complex
-C          ``[quarter, 3 quarter)``      noncoherent, complex
-I          ``[0, 2^32)``                 DTTL in-phase arm, closes on the strobe
-M          ``[-mid/2, mid/2)``           DTTL mid-phase arm
-H          ``[-2^31, 2^31)``             full-width mid-phase arm for the lock metric
-========== ============================= =========================================
+=========== ==================================== =========================================
+Window      Positions                            Use
+=========== ==================================== =========================================
+A           ``[-3 quarter, -quarter/2)``         noncoherent, complex
+B1          ``[-quarter/2, 0)``                  noncoherent, complex, closes on the strobe
+B2          ``[0, quarter/2)``                   noncoherent, complex
+C           ``[quarter/2, 3 quarter)``           noncoherent, complex
+I           ``[0, 2^32)``                        DTTL in-phase arm, closes on the strobe
+M           ``[-mid/2, mid/2)``                  DTTL mid-phase arm
+H           ``[-2^31, 2^31)``                    full-width mid-phase arm for the lock metric
+=========== ==================================== =========================================
 
-The early window is E = A + B1 + B2 and the late window is L = B1 + B2 + C. Both
-span 48 nominal samples or one half-symbol, whichever is shorter. At 216 ksym/s
-C of one boundary and A of the next cover the same samples and close on the
-same sample. Each segment therefore has its own accumulator, and when C closes
-the unit records A, B1 and B2 from their holds as they were before that sample.
+The four segments span 72 nominal samples, or one and a half half-symbols,
+whichever is shorter. At 216 ksym/s C of one boundary overlaps A of the next,
+so each segment has its own accumulator and a hold that takes its sum when it
+closes. The processor reads the four holds when C closes. Outside a scan step
+A of the next boundary closes at least half a quarter later.
 
 Noncoherent timing loop
 -----------------------
 
 The loop is needed before carrier lock, when the residual carrier can turn by
 180 degrees within a long half-symbol. We keep every coherent sum within 48
-samples and place the windows around the boundary, because a transition in a
-coherent window centred at *c* lowers its energy in proportion to the square of
-its distance from *c*. Neither carrier phase nor the ambiguity enters.
+samples and place the windows around the boundary. Neither carrier phase nor
+the ambiguity enters.
 
-When C closes, the processor forms E, L, S = P + Q and D = P - Q, where
-P = A + B1 and Q = B2 + C are the ``3w/4`` samples on either side of the
-boundary. The eight real components are shifted right by a
-common amount so that the largest magnitude fits in 15 bits. One multiplier
-then forms four energies and one divider two ratios:
+When C closes, the processor forms four complex sums from the outer
+difference W = A - C, the middle window M = B1 + B2 and the halves P = A + B1
+and Q = B2 + C:
 
 .. code-block:: text
 
-   energy_early = E.re^2 + E.im^2        energy_sum        = S.re^2 + S.im^2
-   energy_late  = L.re^2 + L.im^2        energy_difference = D.re^2 + D.im^2
-   error        = (energy_early - energy_late) / (energy_early + energy_late)
-   ratio        = (energy_difference - energy_sum) / (energy_difference + energy_sum)
+   X = W + 2M        Y = W - 2M        S = P + Q        D = P - Q
+
+The eight real components are shifted right by a common amount so that the
+largest magnitude fits in 15 bits. One multiplier then forms four energies and
+one divider two ratios:
+
+.. code-block:: text
+
+   energy_x   = X.re^2 + X.im^2            energy_sum        = S.re^2 + S.im^2
+   energy_y   = Y.re^2 + Y.im^2            energy_difference = D.re^2 + D.im^2
+   error      = (energy_x - energy_y) / (energy_x + energy_y)
+              = 4 Re(W* M) / (|W|^2 + 4 |M|^2)
+   ratio      = (energy_difference - energy_sum) / (energy_difference + energy_sum)
 
 Both quotients are Q1.15, formed by a restoring divider to 15 fraction bits
 with truncation. A quotient is 0 when both energies are zero and ``±32767``
 when one of them is zero.
 
-``error`` is positive when the strobe is early. For a single transition *t*
-samples after the boundary and a window of *w* samples it is about ``8t/w``
-near lock, with a sign-correct range of ``±3w/4``. Boundaries without a
-transition give zero mean error.
+``error`` is positive when the strobe is early. M measures where the
+transition falls, and W gives its sign and carrier phase, so neither carrier
+phase nor data enters the product. For a single transition *t* samples after
+the boundary and a 48-sample window it is about ``t / 7.5`` while *t* is
+within the middle window (±6 samples), and it keeps the right sign out to ±36
+samples. Boundaries without a transition give zero mean error at any residual
+carrier, because A and C lie symmetrically about M.
 
 ``ratio`` equals ``-2 Re(P Q*) / (|P|^2 + |Q|^2)``. It is near +1 for a transition, near -1
 without one and zero mean on noise, and it does not depend on the signal
 level.
+
+Detector choice
+~~~~~~~~~~~~~~~
+
+The detector is chosen for its efficiency, the squared slope over the
+variance of the error word, because the loop wander at a given bandwidth
+scales with its inverse square root. We computed it with a behavioural model
+of the windows on the testbench stimulus (16-bit prompt, 216 ksym/s, random
+Bi-phase-L data) over 1.2 to 3.2 million boundaries. The slope is taken
+between offsets of ±1 sample and includes the boundaries without a
+transition. The single-boundary deviation is the error deviation over the
+slope.
+
+=============== ========= =========== =========== =========== =========== ==========
+C/N0 (dB-Hz)    Residual  Slope, E-L  Slope, W M  Deviation,  Deviation,  Efficiency
+                carrier   (LSB/samp.) (LSB/samp.) E-L (samp.) W M (samp.) ratio
+=============== ========= =========== =========== =========== =========== ==========
+48.7            0         107 to 111  234 to 241  161 to 168  78 to 81    4.2 to 4.6
+48.7            60 kHz    102         222         175         85          4.2
+48.7            120 kHz   68 to 71    168 to 170  251 to 263  111 to 112  5.0 to 5.6
+51.3            0         205         425         88          44          4.0
+60              0         1180        1860        15.4        9.1         2.8
+=============== ========= =========== =========== =========== =========== ==========
+
+E-L is the former detector, the normalized energy difference of the early
+window A + B1 + B2 and the late window B1 + B2 + C with segments a quarter wide.
+The bare product ``Re(W* M)``, without the division, would reach 5.9 at
+48.7 dB-Hz. The division costs a quarter of that, but it makes the slope
+independent of the signal level. A middle window twice as wide (B1 + B2 of the
+former segments) reaches only 1.6. A middle window half as wide reaches about 9,
+but in a loop model it wandered almost as much, and it pulled in from near
+half a half-symbol too slowly for the supervisor timeout, because the error
+away from lock shrinks with the middle window.
+
+Without transitions and with a residual carrier of 0, 60 or 120 kHz the mean
+error stays within 1.5 standard errors (±65 LSB) of zero at offsets from -12 to
++12 samples. A residual carrier turns W against M and lowers the slope by 30 %
+at 120 kHz, which is less than the former detector loses there.
 
 Window scan
 ~~~~~~~~~~~
@@ -217,7 +265,7 @@ Settling
 ~~~~~~~~
 
 The settle test must hold at every C/N0. At 48.7 dB-Hz the detector slope is
-about ten times lower than at 60 dB-Hz, so a fixed bound on an averaged error
+about eight times lower than at 60 dB-Hz, so a fixed bound on an averaged error
 would be met at any offset. We therefore compare the mean error with its own
 spread. Over a block of ``settle_len`` boundaries the unit sums the error
 words and their magnitudes, and the block passes when
@@ -239,6 +287,15 @@ We use *z* = 2.5 to 3. An offset then fails the test once
 which sets ``settle_len`` at each design point (see the settings below). The
 product is formed one bit per cycle over 16 cycles after the block ends.
 
+A block also passes only when the transition ratios of its boundaries sum
+above zero. Midway between boundaries the error has zero mean as well, and at
+48.7 dB-Hz the loop can rest there for tens of thousands of half-symbols, so
+the error test alone would pass it. The mean ratio is about +0.04 at lock and
+-0.02 midway at 48.7 dB-Hz, against a deviation of 0.58 per boundary, so the
+sum over a block of 16384 lies 8.5 of its deviations above zero at lock and
+3.8 below it midway. The margin shrinks with the residual carrier. At 120 kHz
+the mean at lock falls to +0.009, and about one block in 40 fails there.
+
 ``symsync_supervisor_timing_settled`` is asserted while the last two blocks
 passed and the last scan block had transitions, and only in CODE_PULLIN to
 CARRIER_TRACK. Two blocks are needed because a loop that overshoots can cross
@@ -249,28 +306,24 @@ Note that the test judges the mean over a block, while the loop wanders within
 it. At 48.7 dB-Hz the wander is set by the detector noise and the loop
 bandwidth:
 
-* The error word has a standard deviation of about 15,400 LSB per boundary
-  (from the status average in a settled run) against a slope of about 160 LSB
-  per sample, so one boundary measures the timing only to about 96 samples.
-* The design-point gains give a noise bandwidth of 5.9e-5 per update (25 Hz)
-  and a time constant of about 27 ms, which predicts 1.0 sample rms. A
-  behavioural model of the loop and the settle test gives 1.02 samples, and
-  runs of the unit 0.85 to 1.0.
-* A block passes with a mean offset of up to about 1.9 samples at *z* = 2.5,
-  so settled can rise while the timing is several samples off.
+* One boundary measures the timing to about 80 samples (Detector choice),
+  against 160 to 170 with the former detector.
+* The design-point gains (16 and 30) at a slope of 240 LSB per sample give a
+  noise bandwidth of 4.8e-5 per update (21 Hz) and a damping of 0.73, which
+  predicts 0.76 sample rms. A behavioural model of the loop gives 0.77. In
+  the testbench runs the strobe error between settling and the end of the
+  hold, less the sampling error, is 0.74 samples rms over eight extra seeds
+  and 1.1 over the ten runs of Verification, which include what is left of
+  the pull-in. The former detector wandered by 1.7 samples rms in the four
+  runs that failed with it.
+* A block passes with a mean offset of up to about 1.7 samples at *z* = 2.5.
 
-With the noise removed the loop settles on the boundary from offsets of 0.3 and
-0.8, and no scan step occurs in the 48.7 dB-Hz runs, so neither a detector bias
-nor the scan adds to the wander. The 2^-32 NCO resolution is far below it.
-Blocks of 8192 and 32768, other fixed gains, and a loop narrowed fourfold after
-the first passing block gave no more reliable result. The narrowed loop has a
-time constant of about 100 ms, so it keeps the error of the moment it was
-narrowed, and in the offset 0 run the error after pull-in rose from 1.8 to 3.4
-samples. A detector with less noise per boundary is needed. The product
-``Re(D* M)`` of the difference D and a middle window M has, at 48.7 dB-Hz, 1.9
-times the efficiency (squared slope over variance) of the energy difference
-with M = B1 + B2, and 3.5 times with a middle window of a quarter of the window
-width (computed, not built).
+The wander is still a large part of the 1.45-sample limit that the testbench
+applies to the mean error over 400 half-symbols after pull-in, so a single run
+misses it with a probability of several percent (see Verification). The gains
+cannot be narrowed much further. At 17 and 31 the model wanders by 0.6 sample
+rms, but a pull-in from near half a half-symbol then takes about 70,000
+boundaries, and ``timing_ki_shift`` has no larger value.
 
 The status field ``timing_error`` is a separate running average,
 ``average += ((e << 8) - average) >>> 7``, kept for the host only.
@@ -298,7 +351,7 @@ slope of *s* LSB per sample of timing offset and *N* samples per half-symbol,
 the proportional gain per update is ``s N^2 2^-(kp_shift + 16)`` and the
 integral gain is ``s N^2 2^-(ki_shift + 16)``, both in samples of correction per
 sample of offset. With 48-sample windows and random data the noncoherent slope
-is about 1500 per sample at 60 dB-Hz, 250 at 51.3 dB-Hz and 150 at 48.7 dB-Hz,
+is about 1900 per sample at 60 dB-Hz, 430 at 51.3 dB-Hz and 240 at 48.7 dB-Hz,
 because the window energy that normalizes the error is mostly noise at low
 C/N0. The DTTL slope is about ``12 amp_ref / N`` at high C/N0.
 
@@ -451,13 +504,14 @@ Quantity                         Format                   Overflow     Quantizat
 ================================ ======================== ============ ============================
 NCO phase                        U0.32 half-symbol        wraps        2^-32 half-symbol
 Segment sums A, B1, B2, C        S24 prompt units         saturates    exact
-E, L, P, Q after shift           S16                      by design    2^-15 of the largest
+X, Y, S, D after shift           S16                      by design    2^-15 of the largest
 Energies                         U33                      none         exact
 Timing error, transition ratio   S1.15                    saturates    2^-15, truncated
 Block ratio sum                  S28                      none         2^-15
 Timing error average             S1.23                    none         2^-23, truncated
 Settle error sum                 S32, Q1.15 units         none         exact
 Settle magnitude sum             U32, Q1.15 units         none         exact
+Settle ratio sum                 S32, Q1.15 units         none         exact
 Settle bound                     U48                      none         exact
 Loop integrator                  S48, 2^-48 hsym/sample   saturates    2^-48 hsym/sample
 Loop offset                      S32, 2^-32 hsym/sample   saturates    2^-32 hsym/sample
@@ -515,8 +569,8 @@ amplitude near 2^11 per sample.
 =================== ============ =========== ========= ===========================
 Field               Design point 51.3 dB-Hz  60 dB-Hz  Note
 =================== ============ =========== ========= ===========================
-``timing_kp_shift`` 15           16          14
-``timing_ki_shift`` 29           31          24        damping 0.8 to 1.0
+``timing_kp_shift`` 16           16          14
+``timing_ki_shift`` 30           31          24        damping 0.7 to 1.4
 ``dttl_kp_shift``   8            8           5
 ``dttl_ki_shift``   23           23          14
 ``dttl_window``     2            2           2         quarter half-symbol
@@ -533,10 +587,14 @@ Field               Design point 51.3 dB-Hz  60 dB-Hz  Note
 ``amp_shift``       3            3           3
 =================== ============ =========== ========= ===========================
 
-Held at fixed gains in one run each at 48.7 dB-Hz, the loop wandered by
-0.85 sample rms at 15 and 29 and by 0.65 at 16 and 31. The narrower loop pulls
-in too slowly from offsets near half a half-symbol, so the design point keeps
-15 and 29.
+The noncoherent slope is about twice that of the former detector at 48.7 and
+51.3 dB-Hz, so the design-point shifts rose by one each, which keeps the loop
+gains of the former 15 and 29. The 51.3 dB-Hz column keeps 16 and 31, because
+``timing_ki_shift`` has no larger value. Its loop is therefore about twice as
+wide as before, which the better detector more than pays for. At 60 dB-Hz the
+slope rose by a factor of 1.6, and the column keeps 14 and 24 so that the
+strong-signal pull-in stays short. The design-point damping is 0.73 and the
+51.3 dB-Hz damping about 1.4.
 
 The half-symbol error probability is 0.21 at 51.3 dB-Hz and 0.28 at
 48.7 dB-Hz, which gives the ``ambig_len`` and ``ambig_margin`` values by the
@@ -573,6 +631,12 @@ and the 128 flops of normalized words are gone. The new logic costs more than
 that saves. The window compares of the NCO still run every cycle, and sharing
 them over the 16-cycle slot remains open.
 
+The W M detector needs no new multiplier or divider. It removes the 144 flops
+that held A, B1 and B2 for the processor and adds 106 (two registered window
+widths, the settle ratio sum and one more bit in each formed component), by
+count from the RTL. Neither the flow nor the generic mapping has been run on
+it.
+
 Verification
 ------------
 
@@ -599,42 +663,42 @@ Test                       Case                             Settled   Error   Er
                                                             (hsym)    at rise after   resolve data    errors
                                                                       (samp.) pull-in (hsym)  (samp.) /2000
 ========================== ================================ ========= ======= ======= ======= ======= =========
-chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3604 0.3-1.6 0.3-0.9 195-225 0.3-0.4 1-7
-chain_doppler_60k          +60 kHz before carrier lock      1811      1.37    0.90    206     0.41    10
-chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.76    1.38    183     1.20    0
-chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.30    0.94    181     1.94    0
-chain_51dbhz               51.3 dB-Hz, offset 0.3           24596     1.10    0.33    2111    0.43    317
-chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.27    0.52    2136    0.33    318
-chain_48dbhz_offset_000    48.7 dB-Hz, offset 0 (xfail)     32788     0.32    1.82    5377    1.21    464
-chain_48dbhz_offset_125    48.7 dB-Hz, offset 1/8 (xfail)   32788     0.34    1.72    5333    0.27    448
-chain_48dbhz_offset_250    48.7 dB-Hz, offset 1/4           32788     1.16    1.17    6942    0.49    447
-chain_48dbhz_offset_375    48.7 dB-Hz, offset 3/8           65556     0.42    1.32    5560    1.04    435
-chain_48dbhz_offset_500    48.7 dB-Hz, offset 1/2           81940     0.27    1.19    6618    0.57    459
-chain_48dbhz_offset_625    48.7 dB-Hz, offset 5/8           81940     2.48    0.39    5902    0.32    450
-chain_48dbhz_offset_750    48.7 dB-Hz, offset 3/4 (xfail)   49172     4.12    1.78    5918    1.07    439
-chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8 (xfail)   32788     0.27    1.98    6011    1.06    459
-chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     1.98    0.91    5606    0.34    463
-chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           49172     0.31    0.33    5452    0.69    428
+chain_offset_000 to 875    offsets 0 to 7/8 of a half-symb. 1044-3092 0.3-1.1 0.3-0.6 195-225 0.3-0.4 1-7
+chain_doppler_60k          +60 kHz before carrier lock      1811      1.18    0.41    206     0.43    9
+chain_60ksym_doppler       60 ksym/s, +60 kHz               1170      0.50    1.07    183     1.20    0
+chain_30ksym_doppler       30 ksym/s, +60 kHz, scan needed  1295      0.68    0.96    182     1.93    0
+chain_51dbhz               51.3 dB-Hz, offset 0.3           24596     0.91    0.52    2111    0.50    318
+chain_51dbhz_offset_800    51.3 dB-Hz, offset 0.8           24596     2.40    0.26    2123    0.28    314
+chain_48dbhz_offset_000    48.7 dB-Hz, offset 0             32788     0.77    0.67    5369    0.44    451
+chain_48dbhz_offset_125    48.7 dB-Hz, offset 1/8           32788     0.81    1.06    5326    0.28    450
+chain_48dbhz_offset_250    48.7 dB-Hz, offset 1/4           81940     0.76    0.34    5380    0.77    465
+chain_48dbhz_offset_375    48.7 dB-Hz, offset 3/8 (xfail)   81940     0.45    1.79    5351    1.67    453
+chain_48dbhz_offset_500    48.7 dB-Hz, offset 1/2           44051     2.01    0.54    5370    0.33    435
+chain_48dbhz_offset_625    48.7 dB-Hz, offset 5/8           40980     0.76    0.37    5563    0.80    490
+chain_48dbhz_offset_750    48.7 dB-Hz, offset 3/4           65556     0.51    0.67    5720    0.92    492
+chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8           49172     1.31    1.32    5574    0.29    429
+chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     2.40    0.96    5631    0.31    462
+chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           81940     0.99    0.90    6195    0.32    428
 ========================== ================================ ========= ======= ======= ======= ======= =========
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
 and 347 samples), so their limits are larger. Ideal coherent BPSK gives about
 264 sign errors in 2000 symbols at 51.3 dB-Hz and 407 at 48.7 dB-Hz.
 
-At 48.7 dB-Hz six of the ten runs pass every check, and the DTTL locks and
-resolves the ambiguity in all ten. Four are known issues, and all four come from
-the wander of the noncoherent loop at this C/N0 (see Settling). In
-``chain_48dbhz_offset_750`` the settle test passes two blocks while the last 64
-strobes are 4.1 samples off. In the other three the noncoherent loop is 1.7 to
-2.0 samples off at the end of pull-in, over the 1.45-sample limit. The DTTL
-brings every run within the limit in DATA_VALID.
+At 48.7 dB-Hz nine of the ten runs pass every check, and the DTTL locks and
+resolves the ambiguity in all ten. In ``chain_48dbhz_offset_375`` the
+noncoherent loop holds 1.3 to 1.8 samples off through the hold after settling,
+which misses the 1.45-sample limit after pull-in, and the DTTL starts from that
+offset and misses it in DATA_VALID as well (1.67 samples). This is the wander
+of Settling, which still leaves a single run a failure probability of several
+percent. With the former detector the same run passed (1.32 and 1.04 samples),
+and offsets 0, 1/8, 3/4 and 7/8 failed, with 1.7 to 2.0 samples after pull-in
+or a settled flag that rose 4.1 samples off.
 
-The strobe error was earlier taken from the middle of the strobe sample. That
-reference is half a sample early, so the figures of this table differ from
-those of earlier runs by up to half a sample in either direction, with the
-design unchanged. ``chain_48dbhz_offset_375`` passes with the corrected
-reference, and ``chain_48dbhz_offset_125`` fails with it (1.72 samples after
-pull-in, where the early reference gave 1.22).
+Without the ratio condition of the settle test the design-point loop at gains
+17 and 31 declared settled at offset 1/2 while it rested midway between
+boundaries, 18 samples off. The 48.7 dB-Hz runs in the table have that
+condition, and none of them settled more than 2.4 samples off.
 
 ========================== ======================================================================
 Test                       Result
@@ -645,14 +709,14 @@ slip_and_restart           a half-symbol slip drops the resolution after 80 half
                            bound is 1.5 ``ambig_len`` + 4 = 100), it returns with the right parity
                            128 half-symbols later, and a DTTL restart clears lock and resolution
 slip_51dbhz                as slip_and_restart at 51.3 dB-Hz with its column, dropped after 1136
-                           half-symbols (bound 1540), resolved again 2048 later, 67 sign errors
-                           in 1000 symbols after it, lock and resolution 2110 after a restart
+                           half-symbols (bound 1540), resolved again 2048 later, 65 sign errors
+                           in 1000 symbols after it, lock and resolution 2116 after a restart
 reset_in_data              outputs quiet during reset in DATA_VALID, lock and correct symbols after
 no_transition              asserted 510 half-symbols into CODE_PULLIN on a carrier without data, held in
                            CARRIER_SWEEP, cleared below CODE_PULLIN
-signal_loss                signal removed in DATA_VALID, lock drops after 254 half-symbols (the bound
-                           is 4 x 2^lock_shift = 1024), stays low for 96% of the next 1024, and
-                           returns 83 half-symbols after the signal does
+signal_loss                signal removed in DATA_VALID, lock drops after 304 half-symbols (the bound
+                           is 4 x 2^lock_shift = 1024), stays low for 97% of the next 1024, and
+                           returns 111 half-symbols after the signal does
 ========================== ======================================================================
 
 Without the half-block check the two slip runs drop the resolution after 112

@@ -144,7 +144,7 @@ CONFIG = [
     (0x230, "CR_SETTLE", [("settle_len", 15, 0, 4096, "R"), ("skip_len", 31, 16, 7200, "R")], "carrier"),
 
     (0x240, "SS_HSYM_RATE", [("hsym_rate", 31, 0, 0x054EF45A, "S")], "symsync"),
-    (0x244, "SS_LOOP_GAIN", [("timing_kp_shift", 4, 0, 15, "R"), ("timing_ki_shift", 12, 8, 29, "R"),
+    (0x244, "SS_LOOP_GAIN", [("timing_kp_shift", 4, 0, 16, "R"), ("timing_ki_shift", 12, 8, 30, "R"),
                         ("dttl_kp_shift", 20, 16, 8, "R"), ("dttl_ki_shift", 28, 24, 23, "R")], "symsync"),
     (0x248, "SS_DTTL", [("dttl_window", 1, 0, 2, "R"), ("arm_shift", 11, 8, 4, "R")], "symsync"),
     (0x24C, "SS_SETTLE", [("settle_len", 15, 0, 16384, "R"), ("settle_thresh", 31, 16, 1604, "R")], "symsync"),

@@ -247,8 +247,8 @@ package apd_hostif_pkg;
 
   localparam symsync_cfg_t SymsyncReset = '{
       hsym_rate: 32'd89060442,
-      timing_kp_shift: 5'd15,
-      timing_ki_shift: 5'd29,
+      timing_kp_shift: 5'd16,
+      timing_ki_shift: 5'd30,
       dttl_kp_shift: 5'd8,
       dttl_ki_shift: 5'd23,
       dttl_window: 2'd2,

@@ -24,6 +24,8 @@ module apd_symsync_nco
   logic [PhaseWidth-1:0] quarter;
   logic [  PhaseWidth:0] mid_width;
   logic [PhaseWidth-1:0] quarter_q;
+  logic [PhaseWidth-1:0] middle_q;  // half-width of the middle window
+  logic [  PhaseWidth:0] outer_width_q;
   logic [PhaseWidth-1:0] a_start_q;
   logic [PhaseWidth-1:0] b1_start_q;
   logic [PhaseWidth-1:0] m_start_q;
@@ -35,17 +37,21 @@ module apd_symsync_nco
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quarter_q  <= '0;
-      a_start_q  <= '0;
-      b1_start_q <= '0;
-      m_start_q  <= '0;
-      m_width_q  <= '0;
+      quarter_q     <= '0;
+      middle_q      <= '0;
+      outer_width_q <= '0;
+      a_start_q     <= '0;
+      b1_start_q    <= '0;
+      m_start_q     <= '0;
+      m_width_q     <= '0;
     end else begin
-      quarter_q  <= quarter;
-      a_start_q  <= -(quarter * 3);
-      b1_start_q <= -quarter;
-      m_start_q  <= -mid_width[PhaseWidth:1];
-      m_width_q  <= mid_width;
+      quarter_q     <= quarter;
+      middle_q      <= quarter >> 1;
+      outer_width_q <= {1'b0, quarter * 3} - {2'b00, quarter[PhaseWidth-1:1]};
+      a_start_q     <= -(quarter * 3);
+      b1_start_q    <= -(quarter >> 1);
+      m_start_q     <= -mid_width[PhaseWidth:1];
+      m_width_q     <= mid_width;
     end
   end
 
@@ -115,13 +121,11 @@ module apd_symsync_nco
   always_comb begin
     flags_d = '0;
     flags_d.strobe = (sum_q[PhaseWidth+1:PhaseWidth] == 2'b01);
-    {flags_d.a_in, flags_d.a_last} =
-        window_test(phase_q, next_position, a_start_q, {quarter_q, 1'b0});
+    {flags_d.a_in, flags_d.a_last} = window_test(phase_q, next_position, a_start_q, outer_width_q);
     {flags_d.b1_in, flags_d.b1_last} =
-        window_test(phase_q, next_position, b1_start_q, {1'b0, quarter_q});
-    {flags_d.b2_in, flags_d.b2_last} = window_test(phase_q, next_position, '0, {1'b0, quarter_q});
-    {flags_d.c_in, flags_d.c_last} =
-        window_test(phase_q, next_position, quarter_q, {quarter_q, 1'b0});
+        window_test(phase_q, next_position, b1_start_q, {1'b0, middle_q});
+    {flags_d.b2_in, flags_d.b2_last} = window_test(phase_q, next_position, '0, {1'b0, middle_q});
+    {flags_d.c_in, flags_d.c_last} = window_test(phase_q, next_position, middle_q, outer_width_q);
     {flags_d.m_in, flags_d.m_last} = window_test(phase_q, next_position, m_start_q, m_width_q);
     flags_d.h_last = window_test(phase_q, next_position, 32'h8000_0000, 33'h1_0000_0000) == 2'b11;
   end

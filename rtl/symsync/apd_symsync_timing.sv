@@ -24,7 +24,7 @@ module apd_symsync_timing
     output logic          [ErrorWidth-1:0] error_average
 );
 
-  localparam int unsigned FormWidth = SegmentWidth + 2;
+  localparam int unsigned FormWidth = SegmentWidth + 3;
   localparam int unsigned DivideSteps = ErrorWidth - 1;
 
   logic unused_flags;
@@ -55,8 +55,7 @@ module apd_symsync_timing
   endfunction
 
   segment_t a_sum_q, b1_sum_q, b2_sum_q, c_sum_q;
-  segment_t a_hold_q, b1_hold_q, b2_hold_q;
-  segment_t c_hold_q;
+  segment_t a_hold_q, b1_hold_q, b2_hold_q, c_hold_q;
   segment_t a_next, b1_next, b2_next, c_next;
   logic c_close_q;
 
@@ -91,21 +90,14 @@ module apd_symsync_timing
     end
   end
 
-  // At a window of one half-symbol, A of the next boundary closes on the
-  // same sample as C, so the record takes A from the hold before that update.
-  segment_t a_record_q, b1_record_q, b2_record_q;
-
+  // The processor reads the holds directly. Outside a scan step A of the next
+  // boundary closes at least half a quarter after C, and the boundary measured
+  // across a step mixes two positions in any case.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_record_q  <= '0;
-      b1_record_q <= '0;
-      b2_record_q <= '0;
-      c_hold_q    <= '0;
+      c_hold_q <= '0;
     end else if (sample_valid && sample_flags.c_last) begin
-      a_record_q  <= a_hold_q;
-      b1_record_q <= b1_hold_q;
-      b2_record_q <= b2_hold_q;
-      c_hold_q    <= c_next;
+      c_hold_q <= c_next;
     end
   end
 
@@ -130,20 +122,20 @@ module apd_symsync_timing
   step_e step_q;
   logic [4:0] count_q;
 
-  logic signed [FormWidth-1:0] form_q[8];  // E, L, S, D as re, im pairs
+  logic signed [FormWidth-1:0] form_q[8];  // X, Y, S, D as re, im pairs
 
   logic signed [WordWidth-1:0] mul_a_q;
   logic signed [2*WordWidth-1:0] product;
   logic [1:0] mul_tag_q;  // energy index
   logic mul_valid_q;
-  logic [EnergyWidth-1:0] energy_q[4];  // early, late, sum, difference
+  logic [EnergyWidth-1:0] energy_q[4];  // X, Y, sum, difference
 
   logic [EnergyWidth:0] remainder_q;
   logic [EnergyWidth-1:0] divisor_q;
   logic [ErrorWidth-2:0] quotient_q;
   logic negative_q;
 
-  logic pass_q;  // 0 divides the early and late energies, 1 the difference and sum energies
+  logic pass_q;  // 0 divides the X and Y energies, 1 the difference and sum energies
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,55 +171,44 @@ module apd_symsync_timing
     end
   end
 
-  // FORM E, L, S, D
+  // FORM X, Y, S, D
+  // The timing error is Re(W* M) for the outer difference W = A - C and the
+  // middle window M = B1 + B2, formed as |W + 2M|^2 - |W - 2M|^2 so that the
+  // energy multiplier and divider serve it unchanged.
   function automatic logic signed [FormWidth-1:0] widen(input logic signed [SegmentWidth-1:0] v);
     return FormWidth'(v);
   endfunction
+
+  logic signed [FormWidth-1:0] outer_re;
+  logic signed [FormWidth-1:0] outer_im;
+  logic signed [FormWidth-1:0] middle_re;
+  logic signed [FormWidth-1:0] middle_im;
+  logic signed [FormWidth-1:0] before_re;
+  logic signed [FormWidth-1:0] before_im;
+  logic signed [FormWidth-1:0] after_re;
+  logic signed [FormWidth-1:0] after_im;
+
+  assign outer_re  = widen(a_hold_q.re) - widen(c_hold_q.re);
+  assign outer_im  = widen(a_hold_q.im) - widen(c_hold_q.im);
+  assign middle_re = (widen(b1_hold_q.re) + widen(b2_hold_q.re)) <<< 1;
+  assign middle_im = (widen(b1_hold_q.im) + widen(b2_hold_q.im)) <<< 1;
+  assign before_re = widen(a_hold_q.re) + widen(b1_hold_q.re);
+  assign before_im = widen(a_hold_q.im) + widen(b1_hold_q.im);
+  assign after_re  = widen(b2_hold_q.re) + widen(c_hold_q.re);
+  assign after_im  = widen(b2_hold_q.im) + widen(c_hold_q.im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < 8; i++) form_q[i] <= '0;
     end else if (step_q == StepForm) begin
-      form_q[0] <= widen(a_record_q.re) + widen(b1_record_q.re) + widen(b2_record_q.re);
-      form_q[1] <= widen(a_record_q.im) + widen(b1_record_q.im) + widen(b2_record_q.im);
-      form_q[2] <= widen(b1_record_q.re) + widen(b2_record_q.re) + widen(c_hold_q.re);
-      form_q[3] <= widen(b1_record_q.im) + widen(b2_record_q.im) + widen(c_hold_q.im);
-      form_q[4] <= widen(
-          a_record_q.re
-      ) + widen(
-          b1_record_q.re
-      ) + widen(
-          b2_record_q.re
-      ) + widen(
-          c_hold_q.re
-      );
-      form_q[5] <= widen(
-          a_record_q.im
-      ) + widen(
-          b1_record_q.im
-      ) + widen(
-          b2_record_q.im
-      ) + widen(
-          c_hold_q.im
-      );
-      form_q[6] <= widen(
-          a_record_q.re
-      ) + widen(
-          b1_record_q.re
-      ) - widen(
-          b2_record_q.re
-      ) - widen(
-          c_hold_q.re
-      );
-      form_q[7] <= widen(
-          a_record_q.im
-      ) + widen(
-          b1_record_q.im
-      ) - widen(
-          b2_record_q.im
-      ) - widen(
-          c_hold_q.im
-      );
+      form_q[0] <= outer_re + middle_re;
+      form_q[1] <= outer_im + middle_im;
+      form_q[2] <= outer_re - middle_re;
+      form_q[3] <= outer_im - middle_im;
+      form_q[4] <= before_re + after_re;
+      form_q[5] <= before_im + after_im;
+      form_q[6] <= before_re - after_re;
+      form_q[7] <= before_im - after_im;
     end
   end
 
@@ -415,6 +396,9 @@ module apd_symsync_timing
   // passes only when the mean error is within a fixed number of its own
   // standard deviations of zero. Two blocks in a row must pass, so that a
   // loop overshoot crossing zero inside one block is not taken as settled.
+  // The error also has zero mean midway between boundaries, where the loop
+  // can rest for a long time at low C/N0. A block therefore passes only when
+  // its transition ratios sum above zero, which they do not there.
   localparam int unsigned SumWidth = ErrorWidth + 16;
   localparam int unsigned ProductWidth = SumWidth + 16;
 
@@ -423,6 +407,9 @@ module apd_symsync_timing
   logic        [    SumWidth-1:0] magnitude_sum_q;
   logic signed [    SumWidth-1:0] error_sum_next;
   logic        [    SumWidth-1:0] magnitude_sum_next;
+  logic signed [    SumWidth-1:0] ratio_sum_q;
+  logic signed [    SumWidth-1:0] ratio_sum_next;
+  logic                           ratio_positive_q;
   logic        [  ErrorWidth-1:0] error_magnitude;
   logic        [    SumWidth-1:0] sum_magnitude_q;
   logic        [    SumWidth-1:0] magnitude_total_q;
@@ -437,6 +424,7 @@ module apd_symsync_timing
   assign error_magnitude = error_value_q[ErrorWidth-1] ? -error_value_q : error_value_q;
   assign error_sum_next = error_sum_q + SumWidth'(error_value_q);
   assign magnitude_sum_next = magnitude_sum_q + SumWidth'(error_magnitude);
+  assign ratio_sum_next = ratio_sum_q + SumWidth'(ratio_value);
   assign settle_end = boundary_done && (settle_count_q + 16'd1 >= settle_len);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -444,14 +432,17 @@ module apd_symsync_timing
       settle_count_q  <= '0;
       error_sum_q     <= '0;
       magnitude_sum_q <= '0;
+      ratio_sum_q     <= '0;
     end else if (restart || scan_step_q || settle_end) begin
       settle_count_q  <= '0;
       error_sum_q     <= '0;
       magnitude_sum_q <= '0;
+      ratio_sum_q     <= '0;
     end else if (boundary_done) begin
       settle_count_q  <= settle_count_q + 16'd1;
       error_sum_q     <= error_sum_next;
       magnitude_sum_q <= magnitude_sum_next;
+      ratio_sum_q     <= ratio_sum_next;
     end
   end
 
@@ -460,6 +451,7 @@ module apd_symsync_timing
     if (!rst_n) begin
       sum_magnitude_q   <= '0;
       magnitude_total_q <= '0;
+      ratio_positive_q  <= 1'b0;
       bound_q           <= '0;
       multiply_count_q  <= '0;
       multiply_busy_q   <= 1'b0;
@@ -469,6 +461,7 @@ module apd_symsync_timing
       sum_magnitude_q   <= error_sum_next[SumWidth-1] ? SumWidth'(-error_sum_next) :
           SumWidth'(error_sum_next);
       magnitude_total_q <= magnitude_sum_next;
+      ratio_positive_q <= ratio_sum_next > 0;
       bound_q <= '0;
       multiply_count_q <= 5'd15;
       multiply_busy_q <= 1'b1;
@@ -496,7 +489,9 @@ module apd_symsync_timing
     end else if (restart || scan_step_q) begin
       settle_pass_q <= '0;
     end else if (settle_decide_q) begin
-      settle_pass_q <= {settle_pass_q[0], ({sum_magnitude_q, 16'd0} <= bound_q)};
+      settle_pass_q <= {
+        settle_pass_q[0], ratio_positive_q && ({sum_magnitude_q, 16'd0} <= bound_q)
+      };
     end
   end
 

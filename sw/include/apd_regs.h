@@ -479,7 +479,7 @@ enum apd_rx_state {
 #define APD_SS_HSYM_RATE_HSYM_RATE_SHIFT        0
 #define APD_SS_HSYM_RATE_HSYM_RATE_MASK         0xFFFFFFFFu
 #define APD_SS_LOOP_GAIN                        0x244u
-#define APD_SS_LOOP_GAIN_RESET                  0x17081D0Fu
+#define APD_SS_LOOP_GAIN_RESET                  0x17081E10u
 #define APD_SS_LOOP_GAIN_WRITABLE               0x1F1F1F1Fu
 #define APD_SS_LOOP_GAIN_STRUCTURAL             0x00000000u
 #define APD_SS_LOOP_GAIN_TIMING_KP_SHIFT_SHIFT  0
