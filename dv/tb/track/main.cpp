@@ -281,6 +281,7 @@ struct Scenario {
   double phase_cycles;
   double rf_hz;
   double symbol_offset;  // half-symbols ahead of the timing NCO at the start
+  double code_start;     // chips the received code leads the replica at the start
   bool fill;
   double bin_error;  // chip/s left in the acquisition rate bin
   int pullin_hsyms;
@@ -296,6 +297,7 @@ struct Scenario {
   double bl_tol;
   bool wait_settled;
   double transient_tol;
+  double code_check_after;  // s, code error blocks that end earlier are only reported
 };
 
 std::vector<std::string> split_list(const std::string &text) {
@@ -328,6 +330,7 @@ Scenario read_scenario(const apd::Plusargs &args) {
   s.phase_cycles = args.number("phase", 0.3);
   s.rf_hz = args.number("rf", 2.1e9);
   s.symbol_offset = args.number("symbol_offset", 0.0);
+  s.code_start = args.number("code_start", 0.0);
   s.fill = args.has("fill");
   s.bin_error = args.number("bin_error", 0.0);
   s.pullin_hsyms = static_cast<int>(args.integer("pullin_hsyms", 500));
@@ -343,6 +346,7 @@ Scenario read_scenario(const apd::Plusargs &args) {
   s.bl_tol = args.number("bl_tol", 0.10);
   s.wait_settled = args.has("wait_settled");
   s.transient_tol = args.number("transient_tol", 0.25);
+  s.code_check_after = args.number("code_check_after", 0.0);
   return s;
 }
 
@@ -471,7 +475,7 @@ class Source {
     half_step_ = static_cast<double>(f.at("ss_hsym_rate")) * std::ldexp(1.0, -32);
     chip_rate_ = chip_step_ * kSampleRate;
     symbol_rate_ = half_step_ * kSampleRate / 2.0;
-    code_position_ = 1.0;
+    code_position_ = 1.0 + s.code_start;
     half_position_ = s.symbol_offset - half_step_;
     rtl_delay_.assign(kFrontEndDelay, 0.0);
     model_delay_.assign(kFrontEndDelay, 0.0);
@@ -769,6 +773,7 @@ int main(int argc, char **argv) {
   uint64_t code_error_count = 0;
   int last_block = 0;
   double max_code_error = 0.0;
+  double start_code_error = 0.0;
 
   // Soft symbols
   struct Soft {
@@ -887,7 +892,12 @@ int main(int argc, char **argv) {
                     static_cast<double>(static_cast<int64_t>(top->code_aid << 28) >> 28) * kRateUnit,
                     top->carrier_arm_gain / 4096.0, model.gain());
       }
-      max_code_error = std::max(max_code_error, std::fabs(code_error_sum / code_error_count));
+      const double block_error = std::fabs(code_error_sum / code_error_count);
+      if (now >= s.code_check_after) {
+        max_code_error = std::max(max_code_error, block_error);
+      } else {
+        start_code_error = std::max(start_code_error, block_error);
+      }
       code_error_sum = 0.0;
       code_error_count = 0;
       code_error_worst = 0.0;
@@ -979,6 +989,10 @@ int main(int argc, char **argv) {
       CHECK(sweep_trough_hz <= args.number("reach_down", 0.0),
             "sweep reached %.0f Hz going down (%.0f required)", sweep_trough_hz,
             args.number("reach_down", 0.0));
+    }
+    if (s.code_check_after > 0.0) {
+      report.note("worst 10 ms code error mean before %.3f s: %.3f chip", s.code_check_after,
+                  start_code_error);
     }
     CHECK(max_code_error < 0.2, "code error within 0.2 chip in every 10 ms block (worst mean %.3f chip)",
           max_code_error);
