@@ -1177,22 +1177,27 @@ fits the test budget of ``make test``, because four dwells of 34.6 ms
    * - Test
      - Signal at 48.3 dB-Hz, 500 Hz/s
      - Result
-   * - ``top_design_point_48dbhz``
+   * - ``top_design_point_48dbhz`` (xfail)
      - 40 kHz (58.7 chip/s), detected in bin +3 (17 chip/s left)
-     - CODE_PULLIN at 381 ms and PN lock lost at 455 ms, both with
-       ``holdin_mult`` = 257 and with 254 (known issue)
-   * - ``top_design_point_2khz``
-     - 2 kHz, detected in bin 0 (2.9 chip/s left)
-     - not run to the end
-   * - ``top_design_point_13khz`` (xfail)
+     - before the wide start of the code loop, PN lock lost at 455 ms; not
+       run with it
+   * - ``top_design_point_13khz``
      - 13 kHz, detected in bin 0 (19 chip/s left)
-     - the code loop loses the code within 70 ms of CODE_PULLIN and PN lock
-       drops at 208 ms
+     - DATA_VALID at 488 ms, 981 errors in 4,001 symbols
+   * - ``top_design_point_13khz_seed2`` (xfail)
+     - the same signal on a second seed, detected in bin 0
+     - PN lock lost 74 ms after CODE_PULLIN
+   * - ``top_design_point_2khz`` (xfail)
+     - 2 kHz, detected in bin 0 (2.9 chip/s left)
+     - PN lock lost 74 ms after CODE_PULLIN; it reached DATA_VALID at 359 ms
+       before the wide start
 
 A search can detect the signal in the bin next to the right one, because a
 slip of 0.66 chip per dwell still crosses the threshold at 48.3 dB-Hz. The
-code loop then starts up to about 20 chip/s off, which the pull-in loop does
-not take up at this C/N0.
+code loop then starts up to about 20 chip/s off, which its wide start takes up
+(doc/dll.rst). The hold-in margin is small at this C/N0 (Settings at the
+design point), and the two failing runs lose PN lock two hold-in dwells into
+CODE_PULLIN.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
 elaborates it with no latch, loop or undriven net. Not yet run: false-alarm

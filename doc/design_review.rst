@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
 reading of the plan against the requirements raised five more cases (R13 to R17), and
-verification raised six more (R18 to R23). Each row below
+verification raised eleven more (R18 to R28). Each row below
 gives the failing case, its severity, the fix, and the test or run that covers it. Test names
 are ``<testbench>.<test>`` from ``dv/tb/<testbench>/tests.txt`` and run under ``make test``
 unless the row says otherwise. A row marked open has no covering test yet, and the README lists
@@ -52,8 +52,9 @@ it as a known issue.
        sweep waits for it.
      - ``symsync_smoke.chain_offset_000`` to ``chain_offset_875`` (eight offsets across a
        half-symbol at 60 dB-Hz), and ``chain_48dbhz_offset_000`` to ``_875`` with
-       ``chain_48dbhz_offset_400`` at 48.7 dB-Hz. Open: four of the 48.7 dB-Hz offsets are
-       known issues (README), because the timing loop wanders by about one sample there.
+       ``chain_48dbhz_offset_400`` at 48.7 dB-Hz. The timing detector is the product of the
+       outer-window difference and the middle window, which wanders about 0.75 sample rms at
+       48.7 dB-Hz. Open: offset 375 at 48.7 dB-Hz is a known issue (README).
    * - R4
      - A noncoherent arm AGC let the Costas slope vary by 2.8 between 48.7 and 54.7 dB-Hz.
      - serious
@@ -200,8 +201,9 @@ it as a known issue.
      - serious
      - The pull-in frequency is bounded to ±10.17 kHz in CARRIER_SWEEP and CARRIER_VERIFY, and
        a failed verification resumes the sweep where it stopped.
-     - ``carrier_smoke.wander_bound`` and ``carrier_smoke.wander_sweep``. Open: the release run
-       ``track.track_sweep_full_48`` has not been rerun.
+     - ``carrier_smoke.wander_bound``, ``carrier_smoke.wander_sweep`` and the release run
+       ``carrier_smoke.sweep_full_48``. The release run ``track.track_sweep_full_48`` locks
+       at -49.2 kHz and holds, but fails its code-error check (known issue).
    * - R22
      - In a fast reacquisition the code NCO coasted at the rate of its last sample, which
        carries the proportional term of the wide loop (84 chip/s rms), so the coast held 25 to
@@ -216,6 +218,58 @@ it as a known issue.
        which leaves 17 to 21 chip/s for a code loop whose pull-in range at 48.3 dB-Hz is
        smaller, so PN lock is lost.
      - serious
-     - None yet (open, known issue). Wider pull gains hold the code but leave carrier
-       verification failing at 13 kHz.
-     - ``top.top_design_point_48dbhz`` and ``top.top_design_point_13khz`` (release, xfail).
+     - Every pull-in starts with ``pull_wide`` gears above the pull gains (reset 3, with 8, 4
+       and 2 times K1 over 151 ms), which hold 48 chip/s at 48.3 dB-Hz.
+     - ``dll_smoke.pullin_48dbhz_late``, ``pullin_48dbhz_early``, ``pullin_5m_single_bin``,
+       ``dll.wide_start``, ``dll.wide_clamp``, ``track.track_design_point_13khz``, and the
+       release run ``top.top_design_point_13khz``, which reaches DATA_VALID with only
+       ``CTRL.ENABLE`` written. Open: a second 13 kHz seed and the 2 kHz case, which held
+       before the wide start, lose PN lock early in CODE_PULLIN
+       (``top.top_design_point_13khz_seed2`` and ``top_design_point_2khz``, release, xfail),
+       and the 40 kHz run has not been repeated (README).
+   * - R24
+     - A preliminary lock switched the arm AGC to the coherent detector for CARRIER_VERIFY. A
+       slip of the 1500 Hz pull-in loop then made the gain run away (1.2 to 14 in 11 ms), the
+       loop wandered 5.6 kHz off a signal it held, and verification failed. This was the cause
+       of the repeated verify failures at 13 kHz.
+     - serious
+     - The arm AGC stays noncoherent through CARRIER_VERIFY and turns coherent in
+       CARRIER_TRACK, with the fast AGC shift until the loop has settled.
+     - ``carrier_smoke.sweep_13k_48`` and ``sweep_13k_48_loss1``, both of which fail on the
+       former rule with the same stimulus.
+   * - R25
+     - The hold-in threshold was taken at the dwell start from a product that lags the floor by
+       about 25 cycles, so the first hold-in dwell compared with the floor from before the last
+       verify dwell.
+     - minor
+     - Each hold-in dwell compares with the product of the cycle before its end.
+     - ``acq_stats.holdin_threshold_after_training``.
+   * - R26
+     - The floor is trained with the signal present, which raises it by about 1.5 % at
+       48.3 dB-Hz, so a perfect prompt gives 1.026 F in hold-in, not 1.07 F. At 0.992 F a dwell
+       with 1.8 dB of prompt loss misses with a probability of about 0.14.
+     - medium
+     - None yet (open). A lower ``holdin_mult`` or longer hold-in dwells would restore the
+       margin.
+     - ``acq_stats.holdin_noise``, ``holdin_signal_000``, ``_010``, ``_020`` and the release
+       runs ``holdin_noise_design_point`` and ``holdin_signal_design_point``.
+   * - R27
+     - The noise floor was stated to spread as 1/sqrt(N D / 1.5), but every cell of a dwell is
+       formed from the same samples, so it spreads about sixteen times more. At N = 15,000 the
+       false-alarm rate of a dwell then moves by about 40 % rms.
+     - medium
+     - The acquisition document now gives the spread from the floor model and its effect.
+       False alarms at N = 15,000 are not measured (open).
+     - The acq_stats floor model (``+model_only``), outside the test list.
+   * - R28
+     - At 5 Mchip/s the count of ``top.top_symbol_errors_5m`` fell inside the recovery from the
+       8.7 dB step to 51.3 dB-Hz. V1 entered CARRIER_TRACK from an average biased by the
+       pull-in transient, and with the loop gain at 0.3 to 0.4 of its design value until the
+       coherent AGC recovered, the third-order loop rang (2.19 dB), and a second seed lost
+       carrier lock.
+     - serious
+     - The symbol-error counts start 185 ms after the step. With the AGC rule of R24 both seeds
+       hold DATA_VALID. The loop gain after a level drop of more than about 4 dB in track is
+       not measured (open).
+     - ``top.top_symbol_errors_5m`` and ``top.top_symbol_errors_5m_seed2`` (xfail on its
+       0.3 dB limit).
