@@ -41,9 +41,8 @@ it as a known issue.
        ``dll.gear_hold``, ``dll_smoke.aid_pullin_residual`` and the no-step assertions of
        ``apd_dll_checker`` on every update. ``top.top_code_dropout_5m_2k5`` takes 5 Mchip/s
        through carrier lock and a 10 ms fade at the top level, and
-       ``top.top_code_dropout_5m_20k`` the same at 20 kHz. Open: ``top.top_code_dropout_5m``
-       at 60 kHz (known issue) fails before narrowing, because its single code-rate bin leaves
-       143 chip/s for the pull-in loop.
+       ``top.top_code_dropout_5m_20k`` the same at 20 kHz. ``top.top_code_dropout_5m`` at
+       60 kHz, whose single code-rate bin leaves 143 chip/s, passes with the wide start (R23).
    * - R3
      - Free-running half-symbol windows sat at a random static offset, and at half a window the
        arm power dropped to a quarter, so the sweep passed the signal.

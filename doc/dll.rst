@@ -637,9 +637,8 @@ With no bin at 5 Mchip/s, 60 dB-Hz and 60 kHz the loop must take up 143 chip/s
 (``pullin_5m_single_bin``). With the reset values it passes (table above). With
 ``+pull_wide=0`` the same run slipped by more than 10 chips (mean error 10.7
 chip over the last 30 ms, rate 14.9 chip/s). At the top level the same case
-(``top.top_code_dropout_5m``, one bin at 5 Mchip/s and 60 kHz) passed in one
-run with the reset values, with DATA_VALID again 39.6 ms into the run after
-its 10 ms fade.
+(``top.top_code_dropout_5m``, one bin at 5 Mchip/s and 60 kHz) passes with the
+reset values, with DATA_VALID again 39.6 ms into the run after its 10 ms fade.
 
 Code error at the design point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

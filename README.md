@@ -97,7 +97,7 @@ whose value is assigned. Case items, one-armed ifs and else-if chains count as l
 coverage build writes each model's counters from a link-time wrapper of a Verilator destructor,
 because the testbenches' own `main()` functions do not write coverage.
 
-`make mutants` (604 s on 8 jobs) kills 29 of the 30 rows, and
+`make mutants` (787 s on 8 jobs) kills 29 of the 30 rows, and
 m03 is waived as equivalent with its reason in `dv/mutants/waivers.txt`. Row m24 left the
 table when its line was removed, and m31 was drawn in its place. The mutation table lists
 deliberate test bugs, applied only to copies under the build folder.
@@ -110,8 +110,8 @@ and no wire delay.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Tests | 215 in 15 testbenches pass, and 13 listed known issues run | `make test` |
-| Line and branch coverage of rtl/, 108 tests | lines 4,462 of 4,496 (99.2 %), branches 1,119 of 1,170 (95.6 %), lowest unit carrier at 96.6 % and 90.7 %; 68 of 68 cover points hit; 8 exclusions with reasons; 8 minutes on 6 jobs | `make coverage` |
+| Tests | 239 in 15 testbenches pass, and 10 listed known issues run | `make test` |
+| Line and branch coverage of rtl/, 116 tests | lines 4,465 of 4,493 (99.4 %), branches 1,137 of 1,175 (96.8 %), lowest unit carrier at 96.6 % and 90.7 %; 68 of 68 cover points hit; 9 exclusions with reasons; 8 minutes on 8 jobs | `make coverage` |
 | False alarms per dwell, noise only, from the first dwell after each enable | 0.310 (95 % interval 0.288 to 0.333) at a programmed 0.30 over 1,600 dwells, 0.101 (0.094 to 0.109) at 0.10 over 6,000 dwells (limits ±20 %) | `make test` (`acq_stats.false_alarm_30`, `false_alarm_10`) |
 | Detection per dwell at 48.3 dB-Hz, M = 50 near the frozen offset, 60 kHz, half a bin of code Doppler | engine 0.469 over 64 dwells, model 0.446 over 1,000; decisions differ in 2 of 64 paired dwells, so the difference is bounded only to 9.5 points (target 5, known issue) | `make test` (`acq_stats.detect_paired`) |
 | Detection per dwell at the design point (M = 48, N = 15,000), double-precision model only | 0.805 (0.745 to 0.854) over 200 dwells at 60 kHz, 0.77 over 100 dwells with no Doppler, against about 0.97 from a Gaussian estimate (known issue) | the `acq_stats` command in doc/acq.rst (no make target) |
@@ -243,7 +243,7 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   from the true signal.
 - The hold-in test of `acq_stats` uses a double-precision front end (exact mixer and gain, no
   AGC) in place of the bit-true one.
-- Coverage: the points that stay unhit are mostly saturation arms in carrier, dll and symsync
+- Coverage: 66 points stay unhit, mostly saturation arms in carrier, dll and symsync
   (listed by `make coverage` in its `uncovered.txt`). The track, top_link and acq_smoke
   benches are not in the coverage list because of their run time.
 - At 60 dB-Hz and 216 ksym/s (Es/N0 6.66 dB) even an ideal receiver makes about one symbol error
