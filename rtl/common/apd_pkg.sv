@@ -122,12 +122,19 @@ package apd_pkg;
     logic [SlewWidth-1:0] count;    // half-chips
   } slew_t;
 
+  // Closed code rate at the handover from verify to pull-in, offset from the programmed rate
+  typedef struct packed {
+    logic                              valid;  // pulse, with the verify pass
+    logic signed [CodeOffsetWidth-1:0] rate;
+  } code_rate_t;
+
   // SUPERVISOR CONTROL AND UNIT EVENTS
   typedef struct packed {
     rx_state_e state;
     logic      entry;         // first cycle of the state
     logic      dttl_restart;  // SYMBOL_SYNC timeout restarts the DTTL
     logic      fast_reacq;    // the current pass is a fast reacquisition
+    logic      locks_held;    // every lock of the state held at its last evaluation
   } sup_ctrl_t;
 
   typedef struct packed {
@@ -137,6 +144,7 @@ package apd_pkg;
     logic acq_verify_fail;       // pulse
     logic acq_search_wrap;       // pulse, all bins searched with no detection
     logic pn_lock;               // level, hold-in
+    logic pn_miss;               // pulse, a hold-in dwell missed
     logic code_settled;          // level
     logic timing_settled;        // level, noncoherent half-symbol timing
     logic timing_no_transition;  // level, no transitions seen within the programmed time

@@ -366,6 +366,7 @@ module apd_supervisor
     supervisor_chain_ctrl.entry           = entry_q;
     supervisor_chain_ctrl.dttl_restart    = dttl_restart_q;
     supervisor_chain_ctrl.fast_reacq      = fast_q;
+    supervisor_chain_ctrl.locks_held      = 1'b0;
 
     supervisor_chain_reacq.coast          = fast_q & (state_q == RxPnVerify);
     supervisor_chain_reacq.window         = hostif_supervisor_reacq_cfg.window;
