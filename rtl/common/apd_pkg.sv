@@ -301,6 +301,7 @@ package apd_pkg;
     logic [15:0]             lock_metric;      // C/P of the last long dump, Q1.15
     logic [15:0]             arm_gain;         // Q4.12
     logic [7:0]              falselock_count;
+    logic [DopplerWidth-1:0] doppler_avg;      // averaged Doppler word, signed
   } carrier_status_t;
 
   typedef struct packed {
