@@ -1,4 +1,4 @@
-// One-port RAM with registered read, flops up to 4096 bits and ASAP7 macros above.
+// One-port RAM with registered read on ASAP7 one-port macros.
 module apd_ram_1p #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 8,
@@ -12,52 +12,57 @@ module apd_ram_1p #(
     output logic [    Width-1:0] rdata
 );
 
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam int unsigned MacroDepth = 256;
-  localparam int unsigned MacroWidth = 32;
+  // MACRO SHAPES
+  localparam int unsigned ShallowDepth = 64;
+  localparam int unsigned ShallowWidth = 21;
+  localparam int unsigned DeepDepth = 256;
+  localparam int unsigned DeepWidth = 32;
+  localparam bit Shallow = (Depth <= ShallowDepth);
+  localparam int unsigned MacroDepth = Shallow ? ShallowDepth : DeepDepth;
+  localparam int unsigned MacroWidth = Shallow ? ShallowWidth : DeepWidth;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
 
-  if (Depth * Width <= FlopBitsMax) begin : g_flops
+  logic [Columns*MacroWidth-1:0] macro_wdata;
+  // Columns past the word width are written with zeros and never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Columns*MacroWidth-1:0] macro_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    MacroAddrWidth-1:0] macro_addr;
 
-    logic [Width-1:0] words[Depth];
+  assign macro_wdata = (Columns * MacroWidth)'(wdata);
+  assign macro_addr  = MacroAddrWidth'(addr);
+  assign rdata       = macro_rdata[Width-1:0];
 
-    always_ff @(posedge clk) begin
-      if (en && we) begin
-        words[addr] <= wdata;
-      end
-    end
+  if (Depth > DeepDepth) begin : g_unsupported
 
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        rdata <= words[addr];
-      end
-    end
+    $error("apd_ram_1p: no macro mapping for this depth");
 
-  end else if (Depth <= MacroDepth) begin : g_macro
-
-    logic [Columns*MacroWidth-1:0] macro_wdata;
-    logic [Columns*MacroWidth-1:0] macro_rdata;
-    logic [   MacroAddrWidth-1:0] macro_addr;
-
-    assign macro_wdata = (Columns * MacroWidth)'(wdata);
-    assign macro_addr  = MacroAddrWidth'(addr);
-    assign rdata       = macro_rdata[Width-1:0];
+  end else if (Shallow) begin : g_shallow
 
     for (genvar column = 0; column < Columns; column++) begin : g_column
-      fakeram7_256x32 u_macro (
-          .clk   (clk),
-          .ce_in (en),
-          .we_in (we),
+      fakeram7_64x21 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
           .addr_in(macro_addr),
-          .wd_in (macro_wdata[column*MacroWidth+:MacroWidth]),
-          .rd_out(macro_rdata[column*MacroWidth+:MacroWidth])
+          .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
+          .rd_out (macro_rdata[column*MacroWidth+:MacroWidth])
       );
     end
 
-  end else begin : g_unsupported
+  end else begin : g_deep
 
-    $error("apd_ram_1p: no macro mapping for this depth");
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
+          .rd_out (macro_rdata[column*MacroWidth+:MacroWidth])
+      );
+    end
 
   end
 
