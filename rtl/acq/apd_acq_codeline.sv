@@ -1,37 +1,53 @@
-// Code snapshot, working line, tap multiplexers and the replay fanout tree.
+// Code line with fixed taps and bidirectional shifts, its snapshot, and the replay fanout tree.
 module apd_acq_codeline
   import apd_pkg::*;
   import apd_acq_pkg::*;
-(
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  replay_ctrl_t                      segment_line_ctrl_p1,
-    input  seg_word_t                         segment_line_word_p1,
-    output replay_t      [        Groups-1:0] line_corr_replay_p4,
-    output logic         [AcqCorrelators-1:0] line_corr_code_p4
+#(
+    parameter  int unsigned Correlators = AcqCorrelators,
+    localparam int unsigned GroupCount  = Correlators / GroupSize
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  replay_ctrl_t                   segment_line_ctrl_p1,
+    input  seg_word_t                      segment_line_word_p1,
+    output replay_t      [ GroupCount-1:0] line_corr_replay_p4,
+    output logic         [Correlators-1:0] line_corr_code_p4
 );
 
-  function automatic logic [LineSlice-1:0] advance_slice(input logic [LineSlice-1:0] base,
-                                                         input logic carry, input logic step);
-    return step ? {base[LineSlice-2:0], carry} : base;
-  endfunction
+  // Position p of the line holds the half-chip c[h - 1 + (AcqWays - 1) - s - p] while pass s
+  // replays a sample with step count h, so correlator j reads the fixed position
+  // AcqWays j + AcqWays - 1. Odd passes replay the segment backwards. The line therefore moves by
+  // at most one position per sample and is reloaded from the snapshot only at a segment start.
+  // Positions below AcqWays - 1 - s hold no chip of interest. The extension above the last tap
+  // keeps the chips that a pass moves past the top and the passes after it bring back.
+  localparam int unsigned Extension = AcqWays + SegLenMax - 2;
+  localparam int unsigned LineReach = GroupCount * LineSlice + Extension;
 
-  // Tap t of the line holds the prompt half-chip that was current t steps ago.
-  logic [LineLength-1:0] line_q;
-  logic [LineLength-1:0] snapshot_q;
+  logic [LineReach-1:0] line_q;
+  logic [LineReach-1:0] snapshot_q;
 
   // Each group has its own copy of the replay controls at every stage, so no control net
   // drives more than one line slice or one group of correlators.
-  for (genvar group = 0; group < Groups; group++) begin : g_group
+  for (genvar group = 0; group < GroupCount; group++) begin : g_group
     localparam int unsigned Low = group * LineSlice;
+    localparam int unsigned Width = (group == GroupCount - 1) ? LineSlice + Extension : LineSlice;
 
     (* keep = "true" *)replay_t                 replay_p2_q;
     (* keep = "true" *)replay_t                 replay_p3_q;
     (* keep = "true" *)replay_t                 replay_p4_q;
-    logic    [LineSlice-1:0] slice_q;
-    logic    [LineSlice-1:0] snapshot_slice_q;
-    logic                    carry;
-    logic                    snapshot_en;
+    logic                    reverse;
+    logic                    load;
+    logic                    raise;
+    logic                    lower;
+    logic                    capture;
+    logic    [    Width-1:0] base;
+    logic                    base_below;
+    logic                    line_above;
+    logic    [    Width-1:0] raised;
+    logic    [    Width-1:0] lowered;
+    logic    [    Width-1:0] slice_next;
+    logic    [    Width-1:0] slice_q;
+    logic    [    Width-1:0] snapshot_slice_q;
     logic    [GroupSize-1:0] code_q;
 
     // FANOUT LEVEL 1
@@ -44,42 +60,71 @@ module apd_acq_codeline
       end
     end
 
-    // LINE SLICE
-    // Every pass restarts from the snapshot, and the carry comes from the slice below. The shift
-    // sits inside the enabled processes, so an idle line costs no simulation time.
+    // LINE OPERATION
+    // A backward pass undoes the step of the sample replayed before, which is in stage 3.
+    assign reverse = replay_p2_q.ctrl.pass[0];
+    assign load = replay_p2_q.ctrl.first && (replay_p2_q.ctrl.pass == '0);
+    assign raise = replay_p2_q.word.step && !reverse && (load || !replay_p2_q.ctrl.first);
+    assign lower = replay_p2_q.ctrl.first ? !load : (reverse && replay_p3_q.word.step);
+    assign capture = replay_p2_q.ctrl.valid && replay_p2_q.ctrl.last
+        && (replay_p2_q.ctrl.pass == '0);
+
+    assign base = load ? snapshot_slice_q : slice_q;
+
+    if (group == 0) begin : g_head
+      assign base_below = replay_p2_q.word.prompt;
+    end else begin : g_below
+      assign base_below = load ? snapshot_q[Low-1] : line_q[Low-1];
+    end
+
+    if (group == GroupCount - 1) begin : g_top
+      assign line_above = 1'b0;
+    end else begin : g_above
+      assign line_above = line_q[Low+Width];
+    end
+
+    // NEXT LINE STATE
+    // A new half-chip enters at position AcqWays - 1 - s, the position of tap 0 in pass s.
     always_comb begin
+      raised = {base[Width-2:0], base_below};
       if (group == 0) begin
-        carry = replay_p2_q.word.prompt;
-      end else if (replay_p2_q.ctrl.first) begin
-        carry = snapshot_q[Low-1];
+        for (int position = 1; position < AcqWays; position++) begin
+          if (replay_p2_q.ctrl.pass == PassWidth'(AcqWays - 1 - position)) begin
+            raised[position] = replay_p2_q.word.prompt;
+          end
+        end
+      end
+      lowered = {line_above, slice_q[Width-1:1]};
+      if (raise) begin
+        slice_next = raised;
+      end else if (lower) begin
+        slice_next = lowered;
       end else begin
-        carry = line_q[Low-1];
+        slice_next = base;
       end
     end
 
-    assign snapshot_en = replay_p2_q.ctrl.valid && replay_p2_q.ctrl.last
-        && replay_p2_q.ctrl.final_pass;
-
+    // LINE SLICE AND SNAPSHOT
+    // The snapshot takes the line after the first pass, which holds every step of the segment at
+    // the tap offset of pass 0.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slice_q <= '0;
       end else if (replay_p2_q.ctrl.valid) begin
-        slice_q <= advance_slice(replay_p2_q.ctrl.first ? snapshot_slice_q : slice_q, carry,
-                                 replay_p2_q.word.step);
+        slice_q <= slice_next;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         snapshot_slice_q <= '0;
-      end else if (snapshot_en) begin
-        snapshot_slice_q <= advance_slice(replay_p2_q.ctrl.first ? snapshot_slice_q : slice_q,
-                                          carry, replay_p2_q.word.step);
+      end else if (capture) begin
+        snapshot_slice_q <= slice_next;
       end
     end
 
-    assign line_q[Low+:LineSlice]     = slice_q;
-    assign snapshot_q[Low+:LineSlice] = snapshot_slice_q;
+    assign line_q[Low+:Width]     = slice_q;
+    assign snapshot_q[Low+:Width] = snapshot_slice_q;
 
     // FANOUT LEVEL 2
     always_ff @(posedge clk or negedge rst_n) begin
@@ -90,8 +135,7 @@ module apd_acq_codeline
       end
     end
 
-    // TAP MULTIPLEXERS AND FANOUT LEVEL 3
-    // Correlator j reads tap 16j + s, which lies inside the slice of its own group.
+    // TAPS AND FANOUT LEVEL 3
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         replay_p4_q <= '0;
@@ -101,15 +145,11 @@ module apd_acq_codeline
     end
 
     for (genvar member = 0; member < GroupSize; member++) begin : g_member
-      logic [AcqWays-1:0] taps;
-
-      assign taps = slice_q[member*AcqWays+:AcqWays];
-
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           code_q[member] <= 1'b0;
         end else if (replay_p3_q.ctrl.valid && replay_p3_q.ctrl.tag.active) begin
-          code_q[member] <= taps[replay_p3_q.ctrl.pass];
+          code_q[member] <= slice_q[member*AcqWays+AcqWays-1];
         end
       end
     end

@@ -204,15 +204,22 @@ module apd_acq_segment
   end
 
   // SEGMENT BUFFER
+  // Odd passes read the segment backwards, which lets the code line step back instead of
+  // reloading. Each bank is one single-port macro, so a bank is never read while it is written.
   logic      [             1:0] bank_en;
   logic      [             1:0] bank_we;
-  logic      [SegAddrWidth-1:0] bank_addr [2];
-  seg_word_t                    bank_rdata[2];
+  logic      [SegAddrWidth-1:0] bank_addr      [2];
+  seg_word_t                    bank_rdata     [2];
+  logic      [SegAddrWidth-1:0] replay_back;
+  logic      [SegAddrWidth-1:0] replay_address;
+
+  assign replay_back    = SegAddrWidth'(replay_len_q - 1'b1) - replay_index_q;
+  assign replay_address = replay_pass_q[0] ? replay_back : replay_index_q;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign bank_we[bank]   = store && (write_bank_q == 1'(bank));
     assign bank_en[bank]   = bank_we[bank] || (replay_active_q && (replay_bank_q == 1'(bank)));
-    assign bank_addr[bank] = bank_we[bank] ? write_index_q : replay_index_q;
+    assign bank_addr[bank] = bank_we[bank] ? write_index_q : replay_address;
 
     apd_ram_1p #(
         .Depth(SegLenMax),
