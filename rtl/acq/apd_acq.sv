@@ -2,7 +2,12 @@
 module apd_acq
   import apd_pkg::*;
   import apd_acq_pkg::*;
-(
+#(
+    // The full size is the package value of the same name
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned AcqCorrelators = apd_pkg::AcqCorrelators
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  replica_t                          codegen_acq_replica,
@@ -21,6 +26,16 @@ module apd_acq
     output acq_status_t                       acq_hostif_status
 );
 
+  // REDUCED SIZE
+  // Layout may close a build with fewer correlator groups, each with its own lane, line slice and
+  // register file. Such a build holds only the first 16 AcqCorrelators hypotheses of a block.
+  localparam int unsigned GroupCount = AcqCorrelators / GroupSize;
+
+  if ((GroupCount * GroupSize != AcqCorrelators) || (GroupCount < 2) || (GroupCount > Groups)
+      || ((GroupCount & (GroupCount - 1)) != 0)) begin : g_size_check
+    $error("apd_acq: AcqCorrelators must be 32, 64, 128 or 256");
+  end
+
   // INTERNAL SIGNALS
   seg_offer_t                         ctrl_segment_offer;
   logic                               ctrl_segment_abort;
@@ -29,9 +44,9 @@ module apd_acq
   logic          [ HalfChipWidth-1:0] segment_ctrl_phase;
   replay_ctrl_t                       segment_line_ctrl_p1;
   seg_word_t                          segment_line_word_p1;
-  replay_t       [        Groups-1:0] line_corr_replay_p4;
+  replay_t       [    GroupCount-1:0] line_corr_replay_p4;
   logic          [AcqCorrelators-1:0] line_corr_code_p4;
-  coh_t          [        Groups-1:0] corr_lane_shadow;
+  coh_t          [    GroupCount-1:0] corr_lane_shadow;
   drain_t                             corr_energy_drain;
   dwell_result_t                      energy_ctrl_result;
   logic          [     CellWidth-1:0] ctrl_energy_threshold;
@@ -60,7 +75,9 @@ module apd_acq
   );
 
   // CODE LINE
-  apd_acq_codeline u_codeline (
+  apd_acq_codeline #(
+      .Correlators(AcqCorrelators)
+  ) u_codeline (
       .clk                 (clk),
       .rst_n               (rst_n),
       .segment_line_ctrl_p1(segment_line_ctrl_p1),
@@ -70,7 +87,9 @@ module apd_acq
   );
 
   // CORRELATORS
-  apd_acq_correlators u_correlators (
+  apd_acq_correlators #(
+      .Correlators(AcqCorrelators)
+  ) u_correlators (
       .clk                (clk),
       .rst_n              (rst_n),
       .line_corr_replay_p4(line_corr_replay_p4),
@@ -80,7 +99,9 @@ module apd_acq
   );
 
   // ENERGY LANES AND CELLS
-  apd_acq_energy u_energy (
+  apd_acq_energy #(
+      .Correlators(AcqCorrelators)
+  ) u_energy (
       .clk                  (clk),
       .rst_n                (rst_n),
       .corr_energy_drain    (corr_energy_drain),

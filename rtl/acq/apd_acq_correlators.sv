@@ -1,14 +1,17 @@
-// 256 complex coherent accumulators with their end-of-pass shadow registers.
+// Complex coherent accumulators, 256 at full size, with their end-of-pass shadow registers.
 module apd_acq_correlators
   import apd_pkg::*;
   import apd_acq_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  replay_t [        Groups-1:0] line_corr_replay_p4,
-    input  logic    [AcqCorrelators-1:0] line_corr_code_p4,
-    output coh_t    [        Groups-1:0] corr_lane_shadow,
-    output drain_t                       corr_energy_drain
+#(
+    parameter  int unsigned Correlators = AcqCorrelators,
+    localparam int unsigned GroupCount  = Correlators / GroupSize
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  replay_t [ GroupCount-1:0] line_corr_replay_p4,
+    input  logic    [Correlators-1:0] line_corr_code_p4,
+    output coh_t    [ GroupCount-1:0] corr_lane_shadow,
+    output drain_t                    corr_energy_drain
 );
 
   // DRAIN REQUEST
@@ -34,7 +37,7 @@ module apd_acq_correlators
 
   assign corr_energy_drain = drain_q;
 
-  for (genvar group = 0; group < Groups; group++) begin : g_group
+  for (genvar group = 0; group < GroupCount; group++) begin : g_group
     replay_t                    replay;
     logic                       enable;
     logic                       capture;

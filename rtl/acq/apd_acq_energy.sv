@@ -2,14 +2,17 @@
 module apd_acq_energy
   import apd_pkg::*;
   import apd_acq_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  drain_t                        corr_energy_drain,
-    input  coh_t          [   Groups-1:0] corr_lane_shadow,
-    input  logic          [CellWidth-1:0] ctrl_energy_threshold,
-    input  window_t                       ctrl_energy_window,
-    output dwell_result_t                 energy_ctrl_result
+#(
+    parameter  int unsigned Correlators = AcqCorrelators,
+    localparam int unsigned GroupCount  = Correlators / GroupSize
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  drain_t                         corr_energy_drain,
+    input  coh_t          [GroupCount-1:0] corr_lane_shadow,
+    input  logic          [ CellWidth-1:0] ctrl_energy_threshold,
+    input  window_t                        ctrl_energy_window,
+    output dwell_result_t                  energy_ctrl_result
 );
 
   typedef struct packed {
@@ -122,9 +125,9 @@ module apd_acq_energy
   end
 
   // LANES
-  lane_result_t [Groups-1:0] lane_result;
+  lane_result_t [GroupCount-1:0] lane_result;
 
-  for (genvar group = 0; group < Groups; group++) begin : g_lane
+  for (genvar group = 0; group < GroupCount; group++) begin : g_lane
     apd_acq_lane #(
         .Group(group)
     ) u_lane (
@@ -162,7 +165,11 @@ module apd_acq_energy
   end
 
   // LANE REDUCTION
-  // The lanes finish together, and a scan over 16 cycles is short against the next dwell.
+  // The lanes finish together, and a scan over 16 cycles is short against the next dwell. A
+  // reduced build scales its sum up to the full count of cells, so the mean is that of the cells
+  // it holds.
+  localparam int unsigned SumScale = $clog2(Groups / GroupCount);
+
   logic                           scan_q;
   logic          [GroupWidth-1:0] scan_lane_q;
   lane_result_t                   scan_item;
@@ -177,7 +184,7 @@ module apd_acq_energy
       scan_q      <= 1'b0;
       scan_lane_q <= '0;
     end else if (done_q || scan_q) begin
-      scan_q      <= done_q || (scan_lane_q != GroupWidth'(Groups - 1));
+      scan_q      <= done_q || (scan_lane_q != GroupWidth'(GroupCount - 1));
       scan_lane_q <= done_q ? '0 : scan_lane_q + 1'b1;
     end
   end
@@ -194,7 +201,7 @@ module apd_acq_energy
         total_q.peak  <= scan_item.peak;
         total_q.index <= scan_item.index;
       end
-      total_q.energy_sum <= total_q.energy_sum + SumWidth'(scan_item.energy_sum);
+      total_q.energy_sum <= total_q.energy_sum + (SumWidth'(scan_item.energy_sum) << SumScale);
       total_q.crossings  <= total_q.crossings + CountWidth'(scan_item.crossings);
     end
   end
@@ -205,7 +212,7 @@ module apd_acq_energy
     if (!rst_n) begin
       result_valid_q <= 1'b0;
     end else if (scan_q || result_valid_q) begin
-      result_valid_q <= scan_q && (scan_lane_q == GroupWidth'(Groups - 1));
+      result_valid_q <= scan_q && (scan_lane_q == GroupWidth'(GroupCount - 1));
     end
   end
 
