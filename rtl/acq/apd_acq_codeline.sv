@@ -36,18 +36,23 @@ module apd_acq_codeline
     (* keep = "true" *)replay_t                 replay_p3_q;
     (* keep = "true" *)replay_t                 replay_p4_q;
     logic                    reverse;
+    logic                    start;
     logic                    load;
+    logic                    load_raise;
     logic                    raise;
     logic                    lower;
-    logic                    capture;
-    logic    [    Width-1:0] base;
-    logic                    base_below;
+    logic                    hold;
+    logic                    first_done;
+    logic                    line_below;
+    logic                    snapshot_below;
     logic                    line_above;
     logic    [    Width-1:0] raised;
+    logic    [    Width-1:0] snapshot_raised;
     logic    [    Width-1:0] lowered;
-    logic    [    Width-1:0] slice_next;
     logic    [    Width-1:0] slice_q;
     logic    [    Width-1:0] snapshot_slice_q;
+    logic                    fresh_q;
+    logic                    capture_q;
     logic    [GroupSize-1:0] code_q;
 
     // FANOUT LEVEL 1
@@ -61,20 +66,23 @@ module apd_acq_codeline
     end
 
     // LINE OPERATION
-    // A backward pass undoes the step of the sample replayed before, which is in stage 3.
+    // A backward pass undoes the step of the sample replayed before, which is in stage 3. A
+    // segment start reloads the snapshot only when the line has moved since the snapshot was
+    // taken, since the snapshot is written one cycle after the end of pass 0.
     assign reverse = replay_p2_q.ctrl.pass[0];
-    assign load = replay_p2_q.ctrl.first && (replay_p2_q.ctrl.pass == '0);
-    assign raise = replay_p2_q.word.step && !reverse && (load || !replay_p2_q.ctrl.first);
-    assign lower = replay_p2_q.ctrl.first ? !load : (reverse && replay_p3_q.word.step);
-    assign capture = replay_p2_q.ctrl.valid && replay_p2_q.ctrl.last
-        && (replay_p2_q.ctrl.pass == '0);
-
-    assign base = load ? snapshot_slice_q : slice_q;
+    assign start = replay_p2_q.ctrl.first && (replay_p2_q.ctrl.pass == '0);
+    assign load = start && !fresh_q && !replay_p2_q.word.step;
+    assign load_raise = start && !fresh_q && replay_p2_q.word.step;
+    assign raise = replay_p2_q.word.step && !reverse && (start ? fresh_q : !replay_p2_q.ctrl.first);
+    assign lower = replay_p2_q.ctrl.first ? !start : (reverse && replay_p3_q.word.step);
+    assign hold = !(load || load_raise || raise || lower);
 
     if (group == 0) begin : g_head
-      assign base_below = replay_p2_q.word.prompt;
+      assign line_below     = replay_p2_q.word.prompt;
+      assign snapshot_below = replay_p2_q.word.prompt;
     end else begin : g_below
-      assign base_below = load ? snapshot_q[Low-1] : line_q[Low-1];
+      assign line_below     = line_q[Low-1];
+      assign snapshot_below = snapshot_q[Low-1];
     end
 
     if (group == GroupCount - 1) begin : g_top
@@ -83,43 +91,57 @@ module apd_acq_codeline
       assign line_above = line_q[Low+Width];
     end
 
-    // NEXT LINE STATE
+    // SHIFTED LINES
     // A new half-chip enters at position AcqWays - 1 - s, the position of tap 0 in pass s.
     always_comb begin
-      raised = {base[Width-2:0], base_below};
+      raised          = {slice_q[Width-2:0], line_below};
+      snapshot_raised = {snapshot_slice_q[Width-2:0], snapshot_below};
       if (group == 0) begin
         for (int position = 1; position < AcqWays; position++) begin
           if (replay_p2_q.ctrl.pass == PassWidth'(AcqWays - 1 - position)) begin
-            raised[position] = replay_p2_q.word.prompt;
+            raised[position]          = replay_p2_q.word.prompt;
+            snapshot_raised[position] = replay_p2_q.word.prompt;
           end
         end
       end
       lowered = {line_above, slice_q[Width-1:1]};
-      if (raise) begin
-        slice_next = raised;
-      end else if (lower) begin
-        slice_next = lowered;
-      end else begin
-        slice_next = base;
-      end
     end
 
-    // LINE SLICE AND SNAPSHOT
-    // The snapshot takes the line after the first pass, which holds every step of the segment at
-    // the tap offset of pass 0.
+    // LINE SLICE
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slice_q <= '0;
       end else if (replay_p2_q.ctrl.valid) begin
-        slice_q <= slice_next;
+        slice_q <= ({Width{load}} & snapshot_slice_q) | ({Width{load_raise}} & snapshot_raised)
+            | ({Width{raise}} & raised) | ({Width{lower}} & lowered) | ({Width{hold}} & slice_q);
+      end
+    end
+
+    // SNAPSHOT
+    // After pass 0 the line holds every step of the segment at the tap offset of pass 0.
+    assign first_done = replay_p2_q.ctrl.last && (replay_p2_q.ctrl.pass == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fresh_q <= 1'b1;
+      end else if (replay_p2_q.ctrl.valid) begin
+        fresh_q <= first_done;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        capture_q <= 1'b0;
+      end else if (replay_p2_q.ctrl.valid || capture_q) begin
+        capture_q <= replay_p2_q.ctrl.valid && first_done;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         snapshot_slice_q <= '0;
-      end else if (capture) begin
-        snapshot_slice_q <= slice_next;
+      end else if (capture_q) begin
+        snapshot_slice_q <= slice_q;
       end
     end
 
