@@ -86,6 +86,17 @@ Ports
      - ``acq_status_t``
      - status (see below)
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``AcqCorrelators``
+     - 256
+     - correlator count, 32, 64 or 128 for a reduced layout build (see Reduced
+       size)
+
 Configuration
 -------------
 
@@ -201,7 +212,14 @@ complete.
 Each stored sample keeps its requantized I and Q, its ``prompt`` bit and its
 ``step`` flag in a ping-pong segment buffer of two 64 x 10 one-port RAMs.
 Segment q is written into bank q mod 2 while segment q - 1 is replayed from the
-other bank, so the write bank never equals the read bank.
+other bank, so the write bank never equals the read bank. Each bank is a
+single one-port macro, which cannot read and write in the same cycle, so this
+rule is also what lets a bank be read in every cycle of a pass.
+
+Even passes read a segment from its first sample to its last, and odd passes
+from its last sample to its first. A coherent sum does not depend on the order
+of its terms, so the cells are the same as for a forward replay. The reverse
+order serves the code line (see below).
 
 Code line
 ~~~~~~~~~
@@ -220,12 +238,31 @@ that was current k steps earlier. This assumes that ``prompt`` carries the
 value after the step of the same sample, and that the code generator does not
 step the half-chip register while it delays the replica.
 
-In hardware the line is a 4096-bit shift register whose tap t holds c[h - 1 -
-t]. A snapshot of the line is taken at each segment start. Each pass reloads a
-working line from the snapshot and shifts in the ``prompt`` bit of every sample
-whose ``step`` flag is set. Correlator j reads working tap 16j + s through a
-16-way multiplexer. After the last pass the working line becomes the next
-snapshot. The line is kept up to date for every segment, used or not.
+In hardware the line is a shift register of 4174 positions that moves in
+both directions, and each correlator reads one fixed position. While pass s
+replays a sample with step count h, position p holds c[h + 14 - s - p].
+Correlator j reads position 16j + 15, which holds c[h - 1 - 16j - s], the
+code bit of hypothesis 16j + s. Because odd passes run backwards, the line
+moves by at most one position per sample:
+
+- In a forward pass a sample with ``step`` set shifts the line up by one, and
+  its ``prompt`` bit enters at position 15 - s.
+- In a backward pass the line shifts down by one when the sample replayed
+  before had ``step`` set.
+- The first sample of every pass after pass 0 shifts the line down by one,
+  since the tap offset s grows by one.
+
+Positions below 15 - s hold nothing that a correlator reads. Between the end of
+pass 0 and the end of pass 15 the line moves down by up to M + 14 positions,
+so the 78 positions above the last tap keep the chips that would otherwise be
+lost. After pass 0 the line holds every step of the segment at the tap offset
+of pass 0. A snapshot register takes it in the next cycle, and the first
+sample of the next segment reloads the line from the snapshot, shifted up by
+one when that sample has ``step`` set. When the line has not moved since the
+end of pass 0 (the segment ran pass 0 only), the first sample shifts the line
+itself instead, so a reload never reads a snapshot that is still being
+written. The line is kept up to date for every segment, used or not, and a
+segment that is not part of a dwell runs pass 0 only.
 
 An advance skips half-chips that never enter the line, so tap t is correct
 only for t below the number of steps stored since the advance. The only
@@ -993,11 +1030,13 @@ Memories
 
 The RAM wrappers are in ``rtl/common``. Both have a registered read: data of
 a read issued in cycle t is valid in cycle t + 1 and holds until the next read.
-A read and a write of the same word in the same cycle return the old data.
-Arrays of up to 4096 bits are built from flops inside the wrapper. Larger ones
-map to ASAP7 macros, whose Liberty files time ``rdata_out`` and ``rd_out``
-from the rising clock edge (0.218 ns), so the macro read is registered as
-well.
+The ASAP7 macros time ``rd_out`` and ``rdata_out`` from the rising clock edge
+(0.218 ns), so the macro read is the registered read itself.
+``apd_ram_1p`` always maps to one-port macros, which have no write mask and
+cannot read in a cycle in which they write (the read data then holds). In
+``apd_rf_1r1w`` a read and a write of the same word in the same cycle return
+the old data. Its arrays of up to 4096 bits are built from flops inside the
+wrapper, and larger ones map to macros.
 
 .. list-table::
    :header-rows: 1
@@ -1007,15 +1046,19 @@ well.
      - Macro
    * - ``apd_ram_1p``
      - ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
-     - ``fakeram7_256x32`` tiled in width, depth up to 256 (one port, no mask)
+     - ``fakeram7_64x21`` up to depth 64, ``fakeram7_256x32`` up to depth 256,
+       tiled in width (one port, no mask)
    * - ``apd_rf_1r1w``
      - ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``,
        ``wr_data``
      - ``fakeregfile_128x64`` tiled in width, depth up to 128, mask tied high
 
-The engine uses two 64 x 10 ``apd_ram_1p`` (flops) for the segment buffer and
-sixteen 128 x 64 ``apd_rf_1r1w`` (one ``fakeregfile_128x64`` each) for the
-cells. Simulation models of the macros are in ``rtl/macro_models``.
+The engine uses two 64 x 10 ``apd_ram_1p`` (one ``fakeram7_64x21`` each) for
+the segment buffer and sixteen 128 x 64 ``apd_rf_1r1w`` (one
+``fakeregfile_128x64`` each) for the cells. The simulation models of the
+macros in ``rtl/macro_models`` are written from the Liberty and LEF views.
+Their contents start unknown, and the engine reads only words that it has
+written.
 
 Checks
 ------
@@ -1035,6 +1078,9 @@ The bound checker ``apd_acq_checker`` asserts:
   collects its segments, so a dwell never mixes two code alignments,
 - a detection is above the threshold in use,
 - no detection is reported from a training dwell.
+
+The bound checker ``apd_acq_codeline_checker`` asserts that the code line is
+never reloaded from the snapshot in the cycle that writes the snapshot.
 
 At the top level ``apd_acq_rule_checker`` asserts the rule on M and the
 symbol rate (see M and the symbol rate).
@@ -1263,7 +1309,7 @@ port and the same cell values:
 
    * - Module
      - Cells before
-     - Cells now
+     - Cells after
    * - ``apd_acq_correlators``
      - 111,012
      - 63,454
@@ -1292,10 +1338,138 @@ port and the same cell values:
      - 273,677
      - 194,014
 
-Worst setup slack of the unit alone before placement is +1.13 ns (+1.17 ns
-before). The total is still more than twice the 75,000 to 85,000 cells that
-the architecture expects. The code line logic is unchanged (it grew by the
-M that the replay tag now carries) and, at about six cells per line bit
-besides its flops, is the next target. The
-segment buffer (two 64 x 10 arrays, about 5,000 cells as flops) would drop to
-two ``fakeram7_256x32`` macros if the flow configuration listed that macro.
+We then moved the segment buffer into macros and rebuilt the code line, again
+with the same cycle timing at every register-file port and the same cell
+values:
+
+- Each segment buffer bank is one ``fakeram7_64x21`` (see Memories), in
+  place of 640 flops with their write decoders and read multiplexers.
+- The code line reads fixed positions and odd passes replay backwards (see
+  Code line). This removes the 16-way tap multiplexers and the per-pass
+  reload, and the snapshot is a plain enabled copy of the line. The line grew
+  by 78 positions.
+
+The figures below come from one flow setup, used for every column: a copy of
+``syn/config.mk`` with ``DESIGN_NAME`` = apd_acq, both macros in
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` and the file lists
+``rtl/common/common.f`` and ``rtl/acq/acq.f``, the flow target ``synth``, the
+clock and port delays of ``syn/constraints.sdc`` on the engine ports, and the
+per-module cell counts of ``synth_stat.txt``. A module whose RTL did not change
+moves by up to about 5 % from one run to the next, which is the noise of the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Before
+     - Segment buffer in macros
+     - Code line rebuilt
+   * - ``apd_acq_codeline``
+     - 61,974
+     - 61,974
+     - 51,025
+   * - ``apd_acq_correlators``
+     - 66,129
+     - 66,129
+     - 64,422
+   * - ``apd_acq_lane`` (16)
+     - 47,482
+     - 47,683
+     - 48,893
+   * - ``apd_acq_segment``
+     - 7,856
+     - 1,560
+     - 1,636
+   * - ``apd_acq_ctrl``
+     - 6,106
+     - 6,170
+     - 5,876
+   * - ``apd_acq_energy``
+     - 4,891
+     - 4,891
+     - 4,811
+   * - ``apd_acq_holdin``
+     - 3,886
+     - 3,886
+     - 3,675
+   * - ``apd_rf_1r1w`` (16, macro only)
+     - 32
+     - 32
+     - 32
+   * - total
+     - 198,356
+     - 192,325
+     - 180,370
+   * - worst setup slack, slow corner
+     - +1.131 ns
+     - +1.175 ns
+     - +1.155 ns
+
+The segment count includes its two macros. In every run the worst path
+starts at an input port with its 0.9 ns input delay and ends in
+``apd_acq_ctrl``. In the last run the worst register-to-register path in the
+code line has +2.47 ns and the worst path into a segment buffer macro
+(sample to ``wd_in``) has +1.21 ns.
+
+The code line still costs about five logic cells per position of its line
+and snapshot (4174 each) besides their flops. A variant that took the step of a segment's
+first sample into the snapshot while that sample was in stage 1, which leaves
+the line a four-way select, came out 1,753 cells larger and was dropped. The
+total is still more than twice the 75,000 to 85,000 cells that the
+architecture expects.
+
+Reduced size
+------------
+
+The parameter ``AcqCorrelators`` of ``apd_acq`` sets the correlator count. It
+defaults to the package value of 256, which is the product. A layout build
+may set it to 32, 64 or 128. Every group of 16 correlators keeps its own line
+slice of 256 positions, its energy lane and its ``fakeregfile_128x64``, so a
+reduced build is the full design with groups left out. The segment buffer,
+the control and the hold-in are the same at every size.
+
+A reduced build holds the cells of hypotheses 0 to 16 ``AcqCorrelators`` - 1
+of each 4096-half-chip block. The control still counts 4096 hypotheses, so a
+search steps the replica by 4096 half-chips between blocks and never tests the
+hypotheses above the held ones, and a verify window has no cell there. The
+lane reduction shifts the cell sum left by log2(256 / ``AcqCorrelators``), so
+the floor is the mean over the held cells and ``thresh_mult`` keeps its
+meaning. A reduced build is meant for layout and timing and is not a product
+configuration.
+
+The testbenches build the full size only. The bench model and the checks of
+``dv/tb/acq`` assume sixteen register files and 4096 cells per dwell, so a
+reduced build would need a reduced model before it could be checked against
+it, which we have not written. The sizes 32, 64 and 128 pass slang and the
+Yosys elaboration checks of ``make elab`` with the engine as top, and
+Verilator ``-Wall`` reports only the unused upper bits of the verify-window
+lane mask and package constants that the engine does not use.
+
+With 64 correlators and the flow setup of the Area section (the parameter set
+through ``VERILOG_TOP_PARAMS``), the engine has 54,726 cells, four
+``fakeregfile_128x64`` and two ``fakeram7_64x21``, and a worst setup slack of
++1.155 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells at 64 correlators
+   * - ``apd_acq_codeline``
+     - 13,392
+   * - ``apd_acq_correlators``
+     - 16,196
+   * - ``apd_acq_lane`` (4)
+     - 11,774
+   * - ``apd_acq_segment``
+     - 1,636
+   * - ``apd_acq_ctrl``
+     - 5,876
+   * - ``apd_acq_energy``
+     - 2,169
+   * - ``apd_acq_holdin``
+     - 3,675
+   * - ``apd_rf_1r1w`` (4, macro only)
+     - 8
+   * - total
+     - 54,726
