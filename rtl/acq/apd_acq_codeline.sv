@@ -14,12 +14,10 @@ module apd_acq_codeline
     output logic         [Correlators-1:0] line_corr_code_p4
 );
 
-  // Position p of the line holds the half-chip c[h - 1 + (AcqWays - 1) - s - p] while pass s
-  // replays a sample with step count h, so correlator j reads the fixed position
-  // AcqWays j + AcqWays - 1. Odd passes replay the segment backwards. The line therefore moves by
-  // at most one position per sample and is reloaded from the snapshot only at a segment start.
-  // Positions below AcqWays - 1 - s hold no chip of interest. The extension above the last tap
-  // keeps the chips that a pass moves past the top and the passes after it bring back.
+  // Position p holds c[h + AcqWays - 2 - s - p] while pass s replays a sample with step count h,
+  // so correlator j reads the fixed position AcqWays j + AcqWays - 1. Odd passes run backwards, so
+  // the line moves by at most one position per sample, and the extension keeps the chips that
+  // pass 0 pushes past the last tap for the later passes that bring them back.
   localparam int unsigned Extension = AcqWays + SegLenMax - 2;
   localparam int unsigned LineReach = GroupCount * LineSlice + Extension;
 
