@@ -1408,8 +1408,9 @@ moves by up to about 5 % from one run to the next, which is the noise of the flo
 The segment count includes its two macros. In every run the worst path
 starts at an input port with its 0.9 ns input delay and ends in
 ``apd_acq_ctrl``. In the last run the worst register-to-register path in the
-code line has +2.47 ns and the worst path into a segment buffer macro
-(sample to ``wd_in``) has +1.21 ns.
+code line has +2.47 ns, the worst path into a segment buffer macro (sample to
+``wd_in``) has +1.21 ns, the replay address (``addr_in``, with the backward
+count) +2.40 ns and the macro read data to the code line +2.54 ns.
 
 The code line still costs about five logic cells per position of its line
 and snapshot (4174 each) besides their flops. A variant that took the step of a segment's
