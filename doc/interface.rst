@@ -320,6 +320,148 @@ Accuracy:
   results.
 - ``CN0`` assumes that ``hsym_rate`` is the true half-symbol rate.
 
+Acquisition handover
+--------------------
+
+Verify closes the code rate before the code loop takes over. The acquisition engine measures the
+peak position of the detection dwell and of every verify dwell to a fraction of a half-chip,
+retunes the code NCO once by the coarse drift, and hands the closed rate to the code loop in the
+cycle of ``acq_supervisor_verified``. The nets below pass between units inside the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Net
+     - Type
+     - Meaning
+   * - ``acq_dll_handover``
+     - ``code_rate_t``
+     - ``valid`` pulses in the cycle of ``acq_supervisor_verified`` and never at another time.
+       ``rate`` is the closed code-rate offset, signed, 2\ :sup:`-48` half-chip per sample (the
+       units of ``acq_codegen_bin``), saturated to 36 bits.
+   * - ``codegen_chain_coast_rate``
+     - signed 36 bits
+     - Smoothed total applied code rate (bin, loop and aiding terms) from the code generator, same
+       units. The engine uses it only in a fast pass.
+   * - ``acq_supervisor_pn_miss``
+     - pulse
+     - One cycle at the end of every hold-in dwell that missed its threshold, in the cycle in which
+       the miss count changes.
+
+The rate in use is the rate offset applied to the code NCO during the verify dwells. It is the
+bin offset of the detecting search position, changed by the retune below, or
+``codegen_chain_coast_rate`` as sampled at the entry into PN_VERIFY in a fast pass. From the
+cycle after the ``valid`` pulse until the entry into PN_SEARCH, ``acq_codegen_bin`` reads zero,
+since the code loop holds the handed-over rate in its integrator from that cycle. The total code
+rate therefore has no step at the handover.
+
+Peak position
+~~~~~~~~~~~~~
+
+A search dwell that detects and every verify dwell that crosses give a position unless the
+maximum lies at an edge. Its cell value A\ :sub:`0` at hypothesis k and the cells A\ :sub:`-` and
+A\ :sub:`+` at k - 1 and k + 1 (with the alias rule of the verify window) are read from the
+accumulator RAM after the dwell. The fraction is::
+
+    f = (A+ - A-) / (2 (2 A0 - A- - A+))     half-chips, f = 0 when the divisor is 0
+
+It is truncated towards zero to 2\ :sup:`-8` half-chip and clamped to ±1/2. A maximum at the first
+or last hypothesis of the verify window, or next to a line edge where the code has no alias, gives
+no position. Such a dwell still counts as a crossing for A of B.
+
+Each position is time-stamped at the middle of its dwell. Time t counts baseband samples (every
+``valid`` of the replica, including those discarded in a slew) from the first sample of the
+detection dwell, or of the first verify dwell in a fast pass. A dwell whose first sample has
+index t\ :sub:`s` has its middle at t\ :sub:`s` + NM/2.
+
+Positions are kept in one frame across the whole verify. A position is k + f plus the net delay
+of every slew accepted since the detection dwell (delays count positive, advances negative). The
+difference between a position and its prediction is reduced modulo 2P into [-P, P) when the code
+period 2P in half-chips is at most 4096. A longer code needs no reduction, since the recentre
+slews are already in the frame.
+
+Drift, retune and window
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first two positions at the search rate give the coarse drift
+D\ :sub:`c` = (p\ :sub:`2` - p\ :sub:`1`) / (t\ :sub:`2` - t\ :sub:`1`) in half-chips per sample.
+Normally these are the detection dwell and the first verify dwell that crosses. At the decision
+of the dwell that gave p\ :sub:`2`, the rate in use falls by D\ :sub:`c` x 2\ :sup:`48`
+(saturated), through ``acq_codegen_bin``. A positive drift means that the replica runs ahead of
+the received code. The retune happens once per verify, and never in a fast pass, where the code
+NCO coasts and the rate in use stays the coast rate.
+
+The predicted position at time t is p(t) = p\ :sub:`r` + D (t - t\ :sub:`r`). Before the retune,
+p\ :sub:`r` and t\ :sub:`r` are the latest position and its time, and D is D\ :sub:`c` once known
+and 0 before. At the retune the reference moves to the predicted position at the first sample at
+the new rate, and D becomes 0. Once the residual R below is formed, D = R and the reference is the
+latest position. Only positions at the rate in use enter R.
+
+Every verify dwell is centred on p(t) at its middle, rounded half up to a hypothesis with the
+alias rule. The window holds the 25 hypotheses from 12 below the centre to 12 above it. A peak
+inside the window has a neighbour on each side when the drift since the last position stays
+within 11 half-chips, so the host must keep (B - A + 1) d\ :sub:`max` <= 11, where d\ :sub:`max` is
+the largest drift per dwell that the search bins leave. At the design point of doc/acq.rst a
+detection four bins off (55 chip/s) drifts 3.8 half-chips per dwell, which allows
+B - A + 1 <= 2 and includes the reset values (2 of 3). The long-code recentre of doc/acq.rst moves
+a centre that lies within 16 half-chips of a line edge to 64 inside it.
+
+Closed rate
+~~~~~~~~~~~
+
+Let p\ :sub:`a` and p\ :sub:`b` be the first and last positions at the rate in use among the
+dwells that crossed. The residual is::
+
+    R = -(p_b - p_a) / (t_b - t_a) x 2^48     when t_b - t_a >= N M
+    R = 0                                     otherwise (one position, or A = 1)
+
+and ``acq_dll_handover.rate`` = rate in use + R, saturated to 36 bits. The minimum span of one
+dwell length means that two distinct dwells at the rate in use are needed, so A = 1 never divides
+by a zero span.
+
+Slew target
+~~~~~~~~~~~
+
+On a pass the replica is delayed to the predicted position at the end of the slew. With the
+request raised at time t\ :sub:`q` and S half-chip steps counted in the last verify dwell, a delay
+of c half-chips lasts c NM / S samples. The engine forms c\ :sub:`0` = round(p(t\ :sub:`q`)) and
+requests c = round(p(t\ :sub:`q` + c\ :sub:`0` NM / S)), both rounded half up and reduced to
+0 to 2P - 1 for a code of at most 2048 chips. No request is raised for c = 0. The prompt then
+starts within a quarter chip of the code plus the error of p.
+
+Divider and formats
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 40
+
+   * - Quantity
+     - Format
+     - Overflow
+   * - position p
+     - signed, half-chips, 8 fraction bits, 24 bits
+     - cannot overflow inside one verify
+   * - time t
+     - unsigned, samples, 32 bits
+     - saturates
+   * - D\ :sub:`c`, R, closed rate
+     - signed, 2\ :sup:`-48` half-chip per sample, 36 bits
+     - saturate
+
+Every quotient comes from one sequential shift-subtract divider with a 64-bit dividend and a
+32-bit divisor. It works on magnitudes, gives one quotient bit per cycle, and applies the sign at
+the end. The fraction, the drift and the slew duration each take one division after the dwell,
+and the next verify dwell starts with the first segment after the last one ends.
+
+Accuracy
+~~~~~~~~
+
+The rate error and the start phase error are stated at 48.3, 51.3 and 60 dB-Hz once measured on
+the acquisition bench with start errors of up to four bins. The code loop pull-in range at its
+pull-in gains is in doc/dll.rst.
+
 Meeting requests
 ----------------
 
@@ -352,3 +494,9 @@ Meeting requests
      - Three wait states, then normal completion.
    * - Access while the soft reset runs
      - Normal completion.
+   * - Verify pass and a change of the receive state in the same cycle
+     - The state change wins. No ``acq_supervisor_verified`` and no ``acq_dll_handover`` pulse is
+       given, and ``acq_codegen_bin`` follows the search position again.
+   * - Handover pulse and the entry into PN_SEARCH in the next cycle
+     - ``acq_codegen_bin`` leaves zero on the entry, whatever the code loop holds.
+
