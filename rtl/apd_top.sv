@@ -71,6 +71,8 @@ module apd_top
   logic signed        [CodeOffsetWidth-1:0] acq_codegen_bin;
   logic signed        [CodeOffsetWidth-1:0] dll_codegen_loop;
   logic signed        [CodeOffsetWidth-1:0] dll_codegen_aid;
+  logic signed        [CodeOffsetWidth-1:0] codegen_chain_coast_rate;
+  code_rate_t                               acq_dll_handover;
   slew_t                                    acq_codegen_slew;
   logic                                     codegen_acq_slew_busy;
 
@@ -80,6 +82,7 @@ module apd_top
   logic                                     acq_supervisor_verify_fail;
   logic                                     acq_supervisor_search_wrap;
   logic                                     acq_supervisor_pn_lock;
+  logic                                     acq_supervisor_pn_miss;
   logic                                     dll_supervisor_settled;
   logic                                     carrier_supervisor_prelock;
   logic                                     carrier_supervisor_lock;
@@ -109,6 +112,7 @@ module apd_top
     chain_supervisor_events.acq_verify_fail      = acq_supervisor_verify_fail;
     chain_supervisor_events.acq_search_wrap      = acq_supervisor_search_wrap;
     chain_supervisor_events.pn_lock              = acq_supervisor_pn_lock;
+    chain_supervisor_events.pn_miss              = acq_supervisor_pn_miss;
     chain_supervisor_events.code_settled         = dll_supervisor_settled;
     chain_supervisor_events.timing_settled       = symsync_supervisor_timing_settled;
     chain_supervisor_events.timing_no_transition = symsync_supervisor_no_transition;
@@ -160,6 +164,7 @@ module apd_top
       .supervisor_acq_ctrl       (supervisor_chain_ctrl),
       .supervisor_acq_reacq      (supervisor_chain_reacq),
       .codegen_acq_slew_busy     (codegen_acq_slew_busy),
+      .codegen_chain_coast_rate  (codegen_chain_coast_rate),
       .acq_codegen_slew          (acq_codegen_slew),
       .acq_codegen_bin           (acq_codegen_bin),
       .acq_supervisor_detect     (acq_supervisor_detect),
@@ -167,6 +172,8 @@ module apd_top
       .acq_supervisor_verify_fail(acq_supervisor_verify_fail),
       .acq_supervisor_search_wrap(acq_supervisor_search_wrap),
       .acq_supervisor_pn_lock    (acq_supervisor_pn_lock),
+      .acq_supervisor_pn_miss    (acq_supervisor_pn_miss),
+      .acq_dll_handover          (acq_dll_handover),
       .acq_hostif_status         (acq_hostif_status)
   );
 

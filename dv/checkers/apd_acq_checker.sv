@@ -21,7 +21,11 @@ module apd_acq_checker
     input logic                          training,
     input logic                          dwell_open,
     input logic signed [           35:0] rate_bin,
-    input acq_status_t                   status
+    input acq_status_t                   status,
+    input rx_state_e                     state,
+    input logic                          verified,
+    input code_rate_t                    handover,
+    input logic                          pn_miss
 );
 
   default clocking @(posedge clk);
@@ -120,7 +124,51 @@ module apd_acq_checker
         status.threshold
     );
 
+  // HANDOVER
+  a_handover_with_verified :
+  assert property (handover.valid == verified)
+  else $error("code-rate handover pulse %0d with the verified pulse %0d", handover.valid, verified);
+
+  a_bin_zero_after_handover :
+  assert property (handover.valid ##1 (state != RxPnSearch) |-> (rate_bin == '0))
+  else $error("code-rate bin %0d after the handover", rate_bin);
+
+  // Outside a search the bin only ever changes to zero, at the handover
+  rx_state_e          state_q;
+  logic signed [35:0] rate_bin_q;
+  logic               bin_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= RxIdle;
+      rate_bin_q <= '0;
+    end else begin
+      state_q    <= state;
+      rate_bin_q <= rate_bin;
+    end
+  end
+
+  assign bin_moved = (state != RxPnSearch) && (state_q != RxPnSearch) && (rate_bin != rate_bin_q);
+
+  a_bin_outside_search :
+  assert property (bin_moved |-> (rate_bin == '0))
+  else $error("code-rate bin changed to %0d outside a search", rate_bin);
+
+  a_miss_pulse :
+  assert property (pn_miss |=> !pn_miss)
+  else $error("hold-in miss pulse longer than one cycle");
+
+  a_miss_in_holdin :
+  assert property (pn_miss |-> ($past(state) >= RxCodePullin))
+  else $error("hold-in miss pulse outside hold-in");
+
   // COVER
+  c_handover :
+  cover property (handover.valid && (handover.rate != '0));
+
+  c_miss :
+  cover property (pn_miss);
+
   c_training_dwell :
   cover property (training && dwell_open);
 
@@ -225,7 +273,11 @@ bind apd_acq apd_acq_checker u_acq_checker (
     .training     (ctrl_status_training),
     .dwell_open   (ctrl_dwell_open),
     .rate_bin     (acq_codegen_bin),
-    .status       (acq_hostif_status)
+    .status       (acq_hostif_status),
+    .state        (supervisor_acq_ctrl.state),
+    .verified     (acq_supervisor_verified),
+    .handover     (acq_dll_handover),
+    .pn_miss      (acq_supervisor_pn_miss)
 );
 
 bind apd_acq_lane apd_acq_lane_checker u_lane_checker (

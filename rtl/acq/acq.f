@@ -6,4 +6,6 @@ rtl/acq/apd_acq_lane.sv
 rtl/acq/apd_acq_energy.sv
 rtl/acq/apd_acq_ctrl.sv
 rtl/acq/apd_acq_holdin.sv
+rtl/acq/apd_acq_divider.sv
+rtl/acq/apd_acq_handover.sv
 rtl/acq/apd_acq.sv

@@ -11,6 +11,7 @@ module apd_acq
     input  sup_ctrl_t                         supervisor_acq_ctrl,
     input  reacq_t                            supervisor_acq_reacq,
     input  logic                              codegen_acq_slew_busy,
+    input  logic signed [CodeOffsetWidth-1:0] codegen_chain_coast_rate,
     output slew_t                             acq_codegen_slew,
     output logic signed [CodeOffsetWidth-1:0] acq_codegen_bin,
     output logic                              acq_supervisor_detect,
@@ -18,6 +19,8 @@ module apd_acq
     output logic                              acq_supervisor_verify_fail,
     output logic                              acq_supervisor_search_wrap,
     output logic                              acq_supervisor_pn_lock,
+    output logic                              acq_supervisor_pn_miss,
+    output code_rate_t                        acq_dll_handover,
     output acq_status_t                       acq_hostif_status
 );
 
@@ -39,6 +42,8 @@ module apd_acq
   logic          [     CellWidth-1:0] ctrl_holdin_threshold;
   logic                               ctrl_holdin_active;
   logic                               ctrl_holdin_start;
+  dwell_info_t                        ctrl_handover_info;
+  logic                               handover_ctrl_busy;
   // Observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               ctrl_status_training;
@@ -98,6 +103,7 @@ module apd_acq
       .supervisor_acq_ctrl       (supervisor_acq_ctrl),
       .supervisor_acq_reacq      (supervisor_acq_reacq),
       .codegen_acq_slew_busy     (codegen_acq_slew_busy),
+      .handover_ctrl_busy        (handover_ctrl_busy),
       .segment_ctrl_start        (segment_ctrl_start),
       .segment_ctrl_step         (segment_ctrl_step),
       .segment_ctrl_phase        (segment_ctrl_phase),
@@ -110,14 +116,30 @@ module apd_acq
       .ctrl_holdin_active        (ctrl_holdin_active),
       .ctrl_holdin_start         (ctrl_holdin_start),
       .acq_codegen_slew          (acq_codegen_slew),
-      .acq_codegen_bin           (acq_codegen_bin),
       .acq_supervisor_detect     (acq_supervisor_detect),
       .acq_supervisor_verified   (acq_supervisor_verified),
       .acq_supervisor_verify_fail(acq_supervisor_verify_fail),
       .acq_supervisor_search_wrap(acq_supervisor_search_wrap),
       .ctrl_status_training      (ctrl_status_training),
       .ctrl_dwell_open           (ctrl_dwell_open),
-      .ctrl_status               (acq_hostif_status)
+      .ctrl_status               (acq_hostif_status),
+      .ctrl_handover_info        (ctrl_handover_info)
+  );
+
+  // CODE-RATE HANDOVER
+  apd_acq_handover u_handover (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .supervisor_acq_ctrl     (supervisor_acq_ctrl),
+      .codegen_handover_sample (codegen_acq_replica.valid),
+      .codegen_chain_coast_rate(codegen_chain_coast_rate),
+      .ctrl_handover_info      (ctrl_handover_info),
+      .acq_codegen_slew        (acq_codegen_slew),
+      .codegen_acq_slew_busy   (codegen_acq_slew_busy),
+      .ctrl_handover_verified  (acq_supervisor_verified),
+      .handover_ctrl_busy      (handover_ctrl_busy),
+      .acq_codegen_bin         (acq_codegen_bin),
+      .acq_dll_handover        (acq_dll_handover)
   );
 
   // HOLD-IN
@@ -129,7 +151,8 @@ module apd_acq
       .ctrl_holdin_active    (ctrl_holdin_active),
       .ctrl_holdin_start     (ctrl_holdin_start),
       .ctrl_holdin_threshold (ctrl_holdin_threshold),
-      .acq_supervisor_pn_lock(acq_supervisor_pn_lock)
+      .acq_supervisor_pn_lock(acq_supervisor_pn_lock),
+      .acq_supervisor_pn_miss(acq_supervisor_pn_miss)
   );
 
 endmodule

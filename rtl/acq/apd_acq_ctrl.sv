@@ -3,36 +3,37 @@ module apd_acq_ctrl
   import apd_pkg::*;
   import apd_acq_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // The hold-in fields and the DTTL restart belong to other blocks
     /* verilator lint_off UNUSEDSIGNAL */
-    input  acq_cfg_t                            hostif_acq_cfg,
-    input  sup_ctrl_t                           supervisor_acq_ctrl,
+    input  acq_cfg_t                          hostif_acq_cfg,
+    input  sup_ctrl_t                         supervisor_acq_ctrl,
     // Only the window is used here, the coast and Doppler fields belong to other blocks
-    input  reacq_t                              supervisor_acq_reacq,
+    input  reacq_t                            supervisor_acq_reacq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                codegen_acq_slew_busy,
-    input  logic                                segment_ctrl_start,
-    input  logic                                segment_ctrl_step,
-    input  logic          [  HalfChipWidth-1:0] segment_ctrl_phase,
-    input  dwell_result_t                       energy_ctrl_result,
-    output seg_offer_t                          ctrl_segment_offer,
-    output logic                                ctrl_segment_abort,
-    output logic          [      CellWidth-1:0] ctrl_energy_threshold,
-    output window_t                             ctrl_energy_window,
-    output logic          [      CellWidth-1:0] ctrl_holdin_threshold,
-    output logic                                ctrl_holdin_active,
-    output logic                                ctrl_holdin_start,
-    output slew_t                               acq_codegen_slew,
-    output logic signed   [CodeOffsetWidth-1:0] acq_codegen_bin,
-    output logic                                acq_supervisor_detect,
-    output logic                                acq_supervisor_verified,
-    output logic                                acq_supervisor_verify_fail,
-    output logic                                acq_supervisor_search_wrap,
-    output logic                                ctrl_status_training,
-    output logic                                ctrl_dwell_open,
-    output acq_status_t                         ctrl_status
+    input  logic                              codegen_acq_slew_busy,
+    input  logic                              handover_ctrl_busy,
+    input  logic                              segment_ctrl_start,
+    input  logic                              segment_ctrl_step,
+    input  logic          [HalfChipWidth-1:0] segment_ctrl_phase,
+    input  dwell_result_t                     energy_ctrl_result,
+    output seg_offer_t                        ctrl_segment_offer,
+    output logic                              ctrl_segment_abort,
+    output logic          [    CellWidth-1:0] ctrl_energy_threshold,
+    output window_t                           ctrl_energy_window,
+    output logic          [    CellWidth-1:0] ctrl_holdin_threshold,
+    output logic                              ctrl_holdin_active,
+    output logic                              ctrl_holdin_start,
+    output slew_t                             acq_codegen_slew,
+    output logic                              acq_supervisor_detect,
+    output logic                              acq_supervisor_verified,
+    output logic                              acq_supervisor_verify_fail,
+    output logic                              acq_supervisor_search_wrap,
+    output logic                              ctrl_status_training,
+    output logic                              ctrl_dwell_open,
+    output acq_status_t                       ctrl_status,
+    output dwell_info_t                       ctrl_handover_info
 );
 
   typedef enum logic [1:0] {
@@ -434,8 +435,6 @@ module apd_acq_ctrl
     end
   end
 
-  assign acq_codegen_bin = bin_offset_q;
-
   // VERIFY RECENTRE
   // A code longer than the line has no alias of a hypothesis next to an edge, so a centre near an
   // edge is moved RecentreDepth half-chips inside it before the next verify dwell. The slew is kept
@@ -518,7 +517,7 @@ module apd_acq_ctrl
       event_search_wrap = 1'b1;
     end
     if (!restart && (ctrl_q == CtrlVerifyCheck)) begin
-      event_verified    = verify_pass && (centre_q == '0);
+      event_verified    = verify_pass && !handover_ctrl_busy && (centre_q == '0);
       event_verify_fail = !verify_pass && verify_fail;
     end
     if (!restart && (ctrl_q == CtrlSlewWait) && slew_done) begin
@@ -612,10 +611,12 @@ module apd_acq_ctrl
         end
         CtrlVerifyCheck: begin
           if (verify_pass) begin
-            slew_verified_q <= 1'b1;
-            slew_advance_q  <= 1'b0;
-            slew_count_q    <= SlewWidth'(centre_q);
-            ctrl_q          <= (centre_q == '0) ? CtrlHold : CtrlSlewRequest;
+            if (!handover_ctrl_busy) begin
+              slew_verified_q <= 1'b1;
+              slew_advance_q  <= 1'b0;
+              slew_count_q    <= SlewWidth'(centre_q);
+              ctrl_q          <= (centre_q == '0) ? CtrlHold : CtrlSlewRequest;
+            end
           end else if (verify_fail) begin
             resume_q <= !fast_q;
             ctrl_q   <= CtrlHold;
@@ -734,6 +735,35 @@ module apd_acq_ctrl
     ctrl_status.detect_count = detect_count_q;
     ctrl_status.bin          = bin_q;
     ctrl_status.wrap_count   = wrap_count_q;
+  end
+
+  // HANDOVER INFORMATION
+  // A maximum on the first or last window hypothesis, or on a line edge without an alias, has
+  // no neighbour on one side and gives no position.
+  logic window_edge;
+  logic line_edge;
+
+  assign window_edge = (window_q[0].valid && (window_q[0].index == result_q.index))
+      || (window_q[WindowSize-1].valid && (window_q[WindowSize-1].index == result_q.index));
+  assign line_edge = !period_short_q
+      && ((result_q.index == '0) || (result_q.index == AcqHypWidth'(AcqHypotheses - 1)));
+
+  always_comb begin
+    ctrl_handover_info              = '0;
+    ctrl_handover_info.dwell_start  = dwell_start;
+    ctrl_handover_info.decide       = dwell_decided && !training_q;
+    ctrl_handover_info.verify       = (mode == ModeVerify);
+    ctrl_handover_info.index        = result_q.index;
+    ctrl_handover_info.seg_len      = dwell_seg_len_q;
+    ctrl_handover_info.dwell_len    = dwell_len_q;
+    ctrl_handover_info.period_short = period_short_q;
+    ctrl_handover_info.period       = period_q;
+    ctrl_handover_info.bin          = bin_offset_q;
+    if (mode == ModeVerify) begin
+      ctrl_handover_info.position = verify_hit && !window_edge;
+    end else begin
+      ctrl_handover_info.position = detect_q && !line_edge;
+    end
   end
 
   assign ctrl_status_training = training_q;

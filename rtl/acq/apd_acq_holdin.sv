@@ -13,7 +13,8 @@ module apd_acq_holdin
     input  logic                     ctrl_holdin_active,
     input  logic                     ctrl_holdin_start,
     input  logic     [CellWidth-1:0] ctrl_holdin_threshold,
-    output logic                     acq_supervisor_pn_lock
+    output logic                     acq_supervisor_pn_lock,
+    output logic                     acq_supervisor_pn_miss
 );
 
   // INPUT REGISTER
@@ -173,6 +174,16 @@ module apd_acq_holdin
   end
 
   // LOCK
+  logic miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_q <= 1'b0;
+    end else begin
+      miss_q <= ctrl_holdin_active && !ctrl_holdin_start && dwell_end && !(total_next > threshold_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       misses_q <= '0;
@@ -199,5 +210,6 @@ module apd_acq_holdin
   end
 
   assign acq_supervisor_pn_lock = lock_q;
+  assign acq_supervisor_pn_miss = miss_q;
 
 endmodule

@@ -151,6 +151,20 @@ package apd_acq_pkg;
     logic [CountWidth-1:0]   crossings;
   } dwell_result_t;
 
+  // Dwell outcome for the code-rate handover, valid in the decision cycle
+  typedef struct packed {
+    logic                       dwell_start;
+    logic                       decide;        // search or verify dwell decided, not training
+    logic                       verify;
+    logic                       position;      // the dwell crossed with its maximum off the edges
+    logic [AcqHypWidth-1:0]     index;
+    logic [SegLenWidth-1:0]     seg_len;       // M of the dwell
+    logic [DwellLenWidth-1:0]   dwell_len;     // N of the dwell
+    logic                       period_short;  // 2P <= 4096, positions wrap
+    logic [AcqHypWidth:0]       period;        // 2P in half-chips
+    logic [CodeOffsetWidth-1:0] bin;           // signed bin offset in use
+  } dwell_info_t;
+
   // Symmetric requantization with round half up
   function automatic logic signed [SampleWidth-1:0] requantize(
       input logic signed [PromptWidth-1:0] value, input logic [InputShiftWidth-1:0] shift);

@@ -41,6 +41,7 @@ module apd_tb_acq
     input  logic                               ctrl_fast_reacq,
     input  logic        [ReacqWindowWidth-1:0] reacq_window,
     input  logic                               slew_busy,
+    input  logic signed [ CodeOffsetWidth-1:0] coast_rate,
     output logic                               slew_valid,
     output logic                               slew_advance,
     output logic        [       SlewWidth-1:0] slew_count,
@@ -51,6 +52,9 @@ module apd_tb_acq
     output logic                               verify_fail,
     output logic                               search_wrap,
     output logic                               pn_lock,
+    output logic                               pn_miss,
+    output logic                               handover_valid,
+    output logic signed [ CodeOffsetWidth-1:0] handover_rate,
     // STATUS
     output logic        [     AcqHypWidth-1:0] status_peak_index,
     output logic        [  AcqEnergyWidth-1:0] status_peak_energy,
@@ -67,18 +71,20 @@ module apd_tb_acq
     output logic        [  AcqEnergyWidth-1:0] holdin_threshold
 );
 
-  replica_t    codegen_acq_replica;
-  prompt_t     carrier_acq_prompt;
-  acq_cfg_t    hostif_acq_cfg;
-  sup_ctrl_t   supervisor_acq_ctrl;
-  reacq_t      supervisor_acq_reacq;
-  slew_t       acq_codegen_slew;
-  acq_status_t acq_hostif_status;
+  replica_t                          codegen_acq_replica;
+  prompt_t                           carrier_acq_prompt;
+  acq_cfg_t                          hostif_acq_cfg;
+  sup_ctrl_t                         supervisor_acq_ctrl;
+  reacq_t                            supervisor_acq_reacq;
+  slew_t                             acq_codegen_slew;
+  acq_status_t                       acq_hostif_status;
+  code_rate_t                        acq_dll_handover;
+  logic signed [CodeOffsetWidth-1:0] codegen_chain_coast_rate;
 
   // FAST REACQUISITION PORT
   // Other benches share this wrapper without driving the fast reacquisition inputs, which start
   // from random values, so they are used only when +fast_reacq_port is given.
-  logic        fast_port_enable;
+  logic                              fast_port_enable;
 
   initial fast_port_enable = $test$plusargs("fast_reacq_port") != 0;
 
@@ -125,6 +131,8 @@ module apd_tb_acq
 
     supervisor_acq_reacq           = '0;
     supervisor_acq_reacq.window    = fast_port_enable ? reacq_window : '0;
+
+    codegen_chain_coast_rate       = fast_port_enable ? coast_rate : '0;
   end
 
   // UNIT
@@ -137,6 +145,7 @@ module apd_tb_acq
       .supervisor_acq_ctrl       (supervisor_acq_ctrl),
       .supervisor_acq_reacq      (supervisor_acq_reacq),
       .codegen_acq_slew_busy     (slew_busy),
+      .codegen_chain_coast_rate  (codegen_chain_coast_rate),
       .acq_codegen_slew          (acq_codegen_slew),
       .acq_codegen_bin           (rate_bin),
       .acq_supervisor_detect     (detect),
@@ -144,6 +153,8 @@ module apd_tb_acq
       .acq_supervisor_verify_fail(verify_fail),
       .acq_supervisor_search_wrap(search_wrap),
       .acq_supervisor_pn_lock    (pn_lock),
+      .acq_supervisor_pn_miss    (pn_miss),
+      .acq_dll_handover          (acq_dll_handover),
       .acq_hostif_status         (acq_hostif_status)
   );
 
@@ -160,6 +171,8 @@ module apd_tb_acq
   assign status_detect_count = acq_hostif_status.detect_count;
   assign status_bin          = acq_hostif_status.bin;
   assign status_wrap_count   = acq_hostif_status.wrap_count;
+  assign handover_valid      = acq_dll_handover.valid;
+  assign handover_rate       = acq_dll_handover.rate;
 
   // Monitor taps on the hold-in dwell, as a verifier binds them
   assign holdin_dwell_end    = u_acq.u_holdin.dwell_end;

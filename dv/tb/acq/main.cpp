@@ -146,6 +146,13 @@ int main(int argc, char **argv) {
   const int64_t fast_jump = cases.integer("fast_jump", 0);                    // half-chips at the loss
   const uint32_t fast_window = static_cast<uint32_t>(cases.unsigned_integer("fast_window", 4));
   const int64_t expect_fast_rejects = cases.integer("expect_fast_rejects_min", -1);
+  // Code-rate handover: coasting rate of a fast pass, and a verify dwell (1 = first) with the signal removed
+  const int64_t coast_rate = cases.integer("coast_rate", 0);
+  const uint64_t faded_verify_dwell = cases.unsigned_integer("faded_verify_dwell", 0);
+  // Closed rate against the stimulus: "residual" needs the residual within this many half-chips over the
+  // span of its positions, "rate_in_use" needs the rate in use unchanged
+  const std::string expect_handover = cases.text("expect_handover", "");
+  const double handover_tolerance = cases.real("handover_tolerance", 1.5);
 
   // RANDOM CONFIGURATION
   // Settings and stimulus drawn from the case seed. The model decides every outcome, so no event is
@@ -300,6 +307,50 @@ int main(int argc, char **argv) {
   bool verify_forced = false;
   uint64_t requests_while_busy = 0;
 
+  // Handover model: verify positions in one frame that follows the verify slews
+  bool frame_open = false;
+  int64_t frame_first = 0, frame_net = 0;
+  uint64_t frame_first_cycle = 0;
+  bool residual_valid = false;
+  int64_t residual = 0;
+  uint64_t residual_samples = 0;
+  bool bin_held = false;  // the bin reads zero from the handover to the next search entry
+  uint64_t handover_pulses = 0, handover_closed_checks = 0, verify_decisions = 0;
+  int64_t last_closed_rate = 0;
+  std::deque<uint64_t> expected_misses;
+  uint64_t miss_dwells = 0, miss_pulses = 0;
+  const int64_t rate_limit = (int64_t(1) << 35) - 1;
+  auto frame_clear = [&]() {
+    frame_open = false;
+    frame_net = 0;
+    residual_valid = false;
+  };
+  auto frame_position = [&](int64_t position, uint64_t start_cycle) {
+    if (!frame_open) {
+      frame_open = true;
+      frame_first = position;
+      frame_first_cycle = start_cycle;
+      return;
+    }
+    int64_t change = position - frame_first;
+    const int64_t span = model.code_span();
+    if (span > 0 && span <= kHypotheses) {
+      if (change >= span / 2) change -= span;
+      else if (change < -(span / 2)) change += span;
+    }
+    const uint64_t samples = (start_cycle - frame_first_cycle) / 16;
+    const uint64_t minimum = uint64_t(std::min<uint32_t>(std::max<uint32_t>(config.seg_len, 32), 64)) *
+                             (config.dwell_len ? config.dwell_len : 1);
+    residual_valid = samples >= minimum;
+    if (!residual_valid) return;
+    const uint64_t magnitude = std::min<uint64_t>(std::llabs(change), 65535);
+    const unsigned __int128 quotient = (static_cast<unsigned __int128>(magnitude) << 48) / samples;
+    const int64_t limited = quotient > static_cast<unsigned __int128>(rate_limit) ? rate_limit
+                                                                                   : static_cast<int64_t>(quotient);
+    residual = change > 0 ? -limited : limited;
+    residual_samples = samples;
+  };
+
   // Hold-in model
   const uint32_t length = config.seg_len < 32 ? 32 : (config.seg_len > 64 ? 64 : config.seg_len);
   const uint32_t piece_length = length <= 48 ? length : length >> 1;
@@ -354,6 +405,8 @@ int main(int argc, char **argv) {
     Decision decision;
     int &transition = decision.transition;
     if (!r.verify) {
+      // Every search decision starts a new frame, and only verify positions enter it
+      if (!r.training) frame_clear();
       if (r.crossed) {
         decision.detect = true;
         verify_centre = r.peak_index;
@@ -376,6 +429,9 @@ int main(int argc, char **argv) {
         ++verify_crossings;
         verify_centre = r.peak_index;
         fast_drift += step;
+        // A maximum on the first or last window hypothesis gives no position
+        if (step != -2 && step != 2)
+          frame_position(r.peak_index + frame_net, model.segment_start_cycle(r.first_segment));
       }
       const uint32_t needed = config.verify_a;
       if (verify_crossings >= needed) {
@@ -453,6 +509,8 @@ int main(int argc, char **argv) {
       status_wraps = 0;
       expected_slew = -1;
       expected_bins.clear();
+      frame_clear();
+      bin_held = false;
       state = kIdle;
       next_state = kPnSearch;
       state_change_at = cycle + 100;
@@ -478,6 +536,7 @@ int main(int argc, char **argv) {
           fast_mode = true;
           fast_drift = 0;
           verify_centre = 0;
+          frame_clear();
         }
         if (config.verify_a > 0) recentre_check();
       }
@@ -491,6 +550,7 @@ int main(int argc, char **argv) {
           }
         }
         if (!search_resume) search_bin = search_block = 0;
+        bin_held = false;
         search_resume = false;
         recentre_offset = 0;
       }
@@ -517,6 +577,7 @@ int main(int argc, char **argv) {
                   model.segments());
     }
     if (state == kIdle) {
+      frame_clear();
       search_resume = false;
       recentre_offset = 0;
       model.forget_code_span();
@@ -528,6 +589,7 @@ int main(int argc, char **argv) {
     bench->ctrl_entry = entry;
     bench->ctrl_fast_reacq = fast_mode;
     bench->reacq_window = fast_window;
+    bench->coast_rate = static_cast<uint64_t>(coast_rate) & unsigned_max(36);
 
     // BASEBAND AND REPLICA
     CodegenInputs in;
@@ -551,9 +613,11 @@ int main(int argc, char **argv) {
       sample_positions.push_back(signal_position);
       const int chip = replica.chip(signal_position - code_delay);
       const double sign = chip ? -1.0 : 1.0;
+      const bool verify_faded = faded_verify_dwell && state == kPnVerify && verify_decisions + 1 == faded_verify_dwell;
       carrier_phase += 2.0 * M_PI * frequency / kBasebandRate;
-      const double re = amplitude * sign * std::cos(carrier_phase) + noise_sigma * random.gaussian();
-      const double im = amplitude * sign * std::sin(carrier_phase) + noise_sigma * random.gaussian();
+      const double level = verify_faded ? 0.0 : amplitude;
+      const double re = level * sign * std::cos(carrier_phase) + noise_sigma * random.gaussian();
+      const double im = level * sign * std::sin(carrier_phase) + noise_sigma * random.gaussian();
       in.re = static_cast<int32_t>(saturate_signed(std::llround(re), 12));
       in.im = static_cast<int32_t>(saturate_signed(std::llround(im), 12));
     }
@@ -576,6 +640,7 @@ int main(int argc, char **argv) {
                   "cycle %llu slew of %d half-chips (advance %d), expected %d (advance %d)",
                   (unsigned long long)cycle, requested, bench->slew_advance, expected_slew, expected_advance);
       if (state == kPnVerify && !bench->slew_advance) verified_slews.push_back(requested);
+      if (state == kPnVerify) frame_net += bench->slew_advance ? -requested : requested;
       if (state == kPnVerify && final_slew_expected) {
         const int64_t span = 2 * static_cast<int64_t>(code.period);
         const int64_t error = requested - replica_lead();
@@ -636,8 +701,10 @@ int main(int argc, char **argv) {
           if (holdin_energy > threshold) {
             misses = 0;
             expected_lock = true;
-          } else if (++misses >= (config.holdin_misses ? config.holdin_misses : 1)) {
-            expected_lock = false;
+          } else {
+            expected_misses.push_back(cycle);
+            ++miss_dwells;
+            if (++misses >= (config.holdin_misses ? config.holdin_misses : 1)) expected_lock = false;
           }
           std::printf("hold-in dwell %llu: H %llu threshold %llu misses %u lock %d\n",
                       (unsigned long long)holdin_dwells + 1, (unsigned long long)holdin_energy,
@@ -782,6 +849,52 @@ int main(int argc, char **argv) {
       }
     }
     if (final_slew_running && in.valid) ++final_slew_samples;
+
+    // HANDOVER AND MISS EVENTS
+    board.check(bench->handover_valid == bench->verified, "cycle %llu handover pulse %d with verified %d",
+                (unsigned long long)cycle, bench->handover_valid, bench->verified);
+    if (bench->handover_valid) {
+      ++handover_pulses;
+      const int64_t in_use = fast_mode ? coast_rate : offset_of_bin(search_bin);
+      const int64_t total = in_use + (residual_valid ? residual : 0);
+      const int64_t expected = std::max<int64_t>(std::min<int64_t>(total, rate_limit), -rate_limit - 1);
+      last_closed_rate = signed_bits_of(bench->handover_rate, 0, 36);
+      std::printf("cycle %llu handover: rate %lld expected %lld (in use %lld, residual %lld over %llu samples%s)\n",
+                  (unsigned long long)cycle, (long long)last_closed_rate, (long long)expected, (long long)in_use,
+                  (long long)(residual_valid ? residual : 0), (unsigned long long)residual_samples,
+                  residual_valid ? "" : ", not added");
+      board.check(last_closed_rate == expected, "handover rate %lld expected %lld", (long long)last_closed_rate,
+                  (long long)expected);
+      if (expect_handover == "residual") {
+        // Against the stimulus: the signal runs at the programmed rate plus its offset
+        const double error = static_cast<double>(last_closed_rate - signal_rate_offset);
+        const double allowed = residual_samples ? handover_tolerance * 281474976710656.0 / residual_samples : 0.0;
+        const double chips_per_second = error / 281474976710656.0 * kBasebandRate / 2.0;
+        std::printf("closed rate error %.0f (%.3f chip/s), allowed %.0f, positions %llu samples apart\n", error,
+                    chips_per_second, allowed, (unsigned long long)residual_samples);
+        board.check(residual_valid && std::fabs(error) <= allowed,
+                    "closed rate %lld against the stimulus %lld, error %.0f allowed %.0f", (long long)last_closed_rate,
+                    (long long)signal_rate_offset, error, allowed);
+        ++handover_closed_checks;
+      } else if (expect_handover == "rate_in_use") {
+        board.check(!residual_valid && last_closed_rate == in_use, "closed rate %lld, expected the rate in use %lld",
+                    (long long)last_closed_rate, (long long)in_use);
+        ++handover_closed_checks;
+      }
+      bin_held = true;
+    }
+    if (bench->pn_miss) {
+      ++miss_pulses;
+      const bool matched = !expected_misses.empty() && cycle >= expected_misses.front() &&
+                           cycle <= expected_misses.front() + 12;
+      board.check(matched, "cycle %llu hold-in miss pulse with no missed dwell just before", (unsigned long long)cycle);
+      if (!expected_misses.empty()) expected_misses.pop_front();
+    }
+    while (!expected_misses.empty() && cycle > expected_misses.front() + 12) {
+      board.check(false, "hold-in dwell missed at cycle %llu gave no miss pulse",
+                  (unsigned long long)expected_misses.front());
+      expected_misses.pop_front();
+    }
     if (bench->verify_fail) ++fail_pulses;
     if (bench->search_wrap) ++wrap_pulses;
 
@@ -790,6 +903,7 @@ int main(int argc, char **argv) {
     if (dwell_count != last_dwell_count) {
       last_dwell_count = dwell_count;
       last_decision = cycle;
+      if (state == kPnVerify) ++verify_decisions;
       if (abort_after && decided_dwells + 1 == abort_after && state == kPnSearch && !aborts_done) abort_armed = true;
       if (board.check(!results_to_check.empty(), "cycle %llu dwell count moved with no dwell finished in the model",
                       (unsigned long long)cycle)) {
@@ -870,11 +984,11 @@ int main(int argc, char **argv) {
 
       const uint32_t expected_bin = expected_bins.empty() ? 0 : expected_bins.front();
       if (!expected_bins.empty()) expected_bins.erase(expected_bins.begin());
-      board.check(signed_bits_of(bench->rate_bin, 0, 36) == offset_of_bin(expected_bin) &&
-                      bench->status_bin == expected_bin,
+      const int64_t expected_offset = bin_held ? 0 : offset_of_bin(expected_bin);
+      board.check(signed_bits_of(bench->rate_bin, 0, 36) == expected_offset && bench->status_bin == expected_bin,
                   "dwell %llu (%s) bin %u offset %lld, expected bin %u offset %lld", (unsigned long long)count.dwells,
                   r.verify ? "verify" : "search", bench->status_bin, (long long)signed_bits_of(bench->rate_bin, 0, 36),
-                  expected_bin, (long long)offset_of_bin(expected_bin));
+                  expected_bin, (long long)expected_offset);
       if (!r.verify) {
         board.check(bench->status_wrap_count == status_wraps, "dwell %llu search restart count %u expected %llu",
                     (unsigned long long)count.dwells, bench->status_wrap_count, (unsigned long long)status_wraps);
@@ -950,6 +1064,16 @@ int main(int argc, char **argv) {
                 "no verified pulse or %lld half-chips left against %.2f of drift", (long long)aligned_residual, drift);
   }
 
+  std::printf("handover pulses %llu, closed-rate checks %llu, hold-in misses %llu (pulses %llu)\n",
+              (unsigned long long)handover_pulses, (unsigned long long)handover_closed_checks,
+              (unsigned long long)miss_dwells, (unsigned long long)miss_pulses);
+  board.check(miss_pulses + expected_misses.size() == miss_dwells, "hold-in miss pulses %llu, missed dwells %llu",
+              (unsigned long long)miss_pulses, (unsigned long long)miss_dwells);
+  if (!expect_handover.empty())
+    board.check(handover_closed_checks > 0, "no handover to check against the stimulus");
+  if (faded_verify_dwell)
+    board.check(verify_decisions >= faded_verify_dwell, "only %llu verify dwells, the faded one is %llu",
+                (unsigned long long)verify_decisions, (unsigned long long)faded_verify_dwell);
   std::printf("training dwells %llu, verify recentres %llu, fast verify crossings outside the window %llu\n",
               (unsigned long long)training_dwells, (unsigned long long)recentres, (unsigned long long)fast_rejects);
   if (expect_fast_rejects >= 0)

@@ -107,6 +107,7 @@ module apd_tb_acq_smoke
       .supervisor_acq_ctrl       (supervisor_acq_ctrl),
       .supervisor_acq_reacq      ('0),
       .codegen_acq_slew_busy     (slew_busy),
+      .codegen_chain_coast_rate  ('0),
       .acq_codegen_slew          (acq_codegen_slew),
       .acq_codegen_bin           (bin_offset),
       .acq_supervisor_detect     (detect),
