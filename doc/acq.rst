@@ -53,6 +53,10 @@ Ports
      - in
      - logic
      - code generator is busy with a slew
+   * - ``codegen_chain_coast_rate``
+     - in
+     - signed 36 bits
+     - smoothed total applied code rate, the rate in use of a fast pass
    * - ``acq_codegen_slew``
      - out
      - ``slew_t``
@@ -60,7 +64,8 @@ Ports
    * - ``acq_codegen_bin``
      - out
      - signed 36 bits
-     - code-rate bin offset, 2^-48 half-chip per sample
+     - code-rate bin offset, 2^-48 half-chip per sample, zero from the cycle
+       after the handover until the next PN_SEARCH
    * - ``acq_supervisor_detect``
      - out
      - pulse
@@ -81,6 +86,14 @@ Ports
      - out
      - level
      - hold-in lock
+   * - ``acq_supervisor_pn_miss``
+     - out
+     - pulse
+     - a hold-in dwell missed its threshold
+   * - ``acq_dll_handover``
+     - out
+     - ``code_rate_t``
+     - closed code rate, valid with ``acq_supervisor_verified``
    * - ``acq_hostif_status``
      - out
      - ``acq_status_t``
@@ -515,6 +528,42 @@ window is therefore never cut while a verify follows a peak, whatever block
 the peak lies in. The advance leaves stale chips in the line beyond the new
 ones, and the next dwell waits for 67 stored steps (see Dwell timing).
 
+Code-rate handover
+~~~~~~~~~~~~~~~~~~
+
+The rules at the nets are in doc/interface.rst (Acquisition handover). The
+module ``apd_acq_handover`` implements them beside the control sequence, which
+passes it the outcome of every decided dwell. This landing builds part of that
+specification:
+
+- Positions are whole hypotheses. The fraction from the neighbouring cells is
+  not formed, since it needs a read port of the cell register files between
+  dwells.
+- Verify runs at the rate of the detecting bin throughout. The retune by the
+  coarse drift, the centring on the predicted position with the 25-hypothesis
+  window and the slew to the predicted position at the slew's end are not
+  built. The window stays at five hypotheses and follows the latest peak, and
+  the final slew goes to the latest peak as before.
+- Every other rule is built. Positions are taken from verify dwells that
+  cross with the maximum off the window edges, carry the net delay of the
+  recentre slews, and are unwrapped modulo 2P for a code of at most 2048
+  chips. The residual comes from the first and last of them when they lie at
+  least NM samples apart, and the closed rate saturates. The rate in use is
+  the bin offset, or the coasting rate in a fast pass, and the bin reads zero
+  from the cycle after the handover until the next PN_SEARCH.
+
+Each position starts a short sequence. One cycle forms the change and the
+elapsed samples, one unwraps the change and compares the span with NM, and
+then the shift-subtract divider ``apd_acq_divider`` forms
+(magnitude x 2^48) / samples over 64 cycles. A pass waits in the verify check
+until the sequence and the closed-rate register have finished, which delays
+the slew request or the verified pulse by about 70 cycles. The decision of
+a dwell that does not pass is not delayed, so the dwell timing above holds.
+
+With whole positions the residual is off by up to one half-chip over the span
+of the positions, which at the design point (N = 15,000, two verify dwells
+about 35 ms apart) is up to 14 chip/s. The fraction is what brings this down.
+
 Slew handshake
 ~~~~~~~~~~~~~~
 
@@ -538,7 +587,8 @@ Hold-in runs in every state from CODE_PULLIN to DATA_VALID. On the entry into
 CODE_PULLIN, or into a later state from outside this range,
 ``acq_supervisor_pn_lock`` is set and the miss count is cleared. Pieces start
 with the first prompt after that entry and follow each other without a gap, as
-do the hold-in dwells.
+do the hold-in dwells. Every missed dwell pulses ``acq_supervisor_pn_miss`` in
+the cycle in which the miss count takes it.
 Each prompt with ``valid`` set is requantized like a sample, with
 ``holdin_shift`` in place of ``input_shift``. The prompt is cut into coherent
 pieces of L samples and the piece energies are summed::
@@ -773,8 +823,13 @@ We chose these values as follows.
   with a Gaussian spread, a dwell at 0.992 F misses with a probability of
   3e-5 with a perfect prompt and 0.14 with 1.8 dB of prompt loss, and two
   misses in a row (the reset ``holdin_misses``) come with 1e-9 and 0.019.
-  A larger margin needs a lower ``holdin_mult`` or longer hold-in dwells,
-  which is open.
+  A larger margin needs a lower ``holdin_mult`` or longer hold-in dwells.
+  From the same model, hold-in dwells of 2N pieces (half the spread) with
+  T_h = 0.980 F (``holdin_mult`` = 251) give 2e-5 false holds per dwell, a
+  miss probability of 2e-4 at 1.8 dB of prompt loss (3e-8 for two in a row)
+  and 0.044 at 3 dB, at the cost of 138 ms from a lost signal to PN loss.
+  Neither change is built, and more misses alone did not hold PN lock in the
+  traced top-level runs, where the prompt stayed low for over 100 ms.
 - The strong-signal column keeps the settings with which the first top-level
   runs acquired at 60 dB-Hz. There the peak cell stood about 1.6 times above
   the floor, and 1.25 for hold-in gives 3e-5 false holds per dwell with noise
@@ -1034,7 +1089,11 @@ The bound checker ``apd_acq_checker`` asserts:
 - no slew is accepted and the code-rate bin does not change while a dwell
   collects its segments, so a dwell never mixes two code alignments,
 - a detection is above the threshold in use,
-- no detection is reported from a training dwell.
+- no detection is reported from a training dwell,
+- the handover pulses exactly with ``acq_supervisor_verified``, and the bin
+  reads zero after it and changes outside PN_SEARCH only to zero,
+- a hold-in miss pulse lasts one cycle and follows a cycle in a hold-in
+  state.
 
 At the top level ``apd_acq_rule_checker`` asserts the rule on M and the
 symbol rate (see M and the symbol rate).
@@ -1152,6 +1211,62 @@ checker and from random initial state.
    * - ``verify_entry_in_slew``
      - PN_VERIFY entered while a block slew runs: no slew request until it
        ends
+
+The bench also checks the handover in every test. It keeps the verify
+positions from the dwell results of the model and the slews it sees, forms the
+residual itself, and compares ``acq_dll_handover`` with it at every verified
+pulse, as well as the zero bin after it. It expects one
+``acq_supervisor_pn_miss`` pulse within 12 cycles of every hold-in dwell that
+misses in its hold-in model. The handover tests below also compare the closed
+rate with the rate offset of the stimulus. They allow 1.5 half-chips over the
+span of the positions, since whole positions can each be half a half-chip off.
+Their dwells are 100 segments of 48 samples, and the received code drifts
+about half a half-chip per dwell (1,100 chip/s, near the 1,270 chip/s that the
+36-bit rate holds).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+     - Closed rate error
+     - Delay left
+   * - ``handover_closed_rate``
+     - 10 of 10 at 5 Mchip/s, -1,100 chip/s
+     - -72 chip/s (allowed 354)
+     - 1 (0.28 slew drift)
+   * - ``handover_failed_dwell``
+     - 5 of 6 with the signal removed in the second verify dwell
+     - -161 chip/s, residual saturated (allowed 638)
+     - 1 (0.28)
+   * - ``handover_a1``
+     - A = 1: no residual, the rate in use is handed over
+     - not added
+     - 1 (0.27)
+   * - ``handover_wrap``
+     - 2048-chip code, the peak crosses from 0 to 4095 during verify
+     - +72 chip/s (allowed 354)
+     - -1 (-0.91)
+   * - ``handover_long_code``
+     - 5000-chip code, a recentre slew across the block edge inside the span
+     - -101 chip/s (allowed 454)
+     - 1 (0.90)
+   * - ``handover_0m5``
+     - 0.5 Mchip/s, 4 of 8
+     - +46 chip/s (allowed 532)
+     - 3 (2.03)
+   * - ``handover_fast_coast``
+     - fast reacquisition: the coasting rate is the rate in use, and the bin
+       stays zero from the first handover on
+     - exact
+     - 0
+
+The delay left is the code delay in half-chips at the verified pulse, with
+the part that the code drifted while the final slew ran in parentheses. The
+final slew goes to the latest peak, so the rest is the drift over half a dwell
+and the rounding of the peak. These are the start phase errors of this
+landing. The rate and phase errors at the design point have not been
+measured.
 
 Both long-code cases were also run on the design before the recentre, with
 the bench and model of that design. Verify failed in both, as the window lost

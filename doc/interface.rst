@@ -347,7 +347,7 @@ cycle of ``acq_supervisor_verified``. The nets below pass between units inside t
    * - ``acq_supervisor_pn_miss``
      - pulse
      - One cycle at the end of every hold-in dwell that missed its threshold, in the cycle in which
-       the miss count changes.
+       the miss is counted (the cycle in which ``acq_supervisor_pn_lock`` falls for the last miss).
 
 The rate in use is the rate offset applied to the code NCO during the verify dwells. It is the
 bin offset of the detecting search position, changed by the retune below, or
@@ -371,9 +371,8 @@ or last hypothesis of the verify window, or next to a line edge where the code h
 no position. Such a dwell still counts as a crossing for A of B.
 
 Each position is time-stamped at the middle of its dwell. Time t counts baseband samples (every
-``valid`` of the replica, including those discarded in a slew) from the first sample of the
-detection dwell, or of the first verify dwell in a fast pass. A dwell whose first sample has
-index t\ :sub:`s` has its middle at t\ :sub:`s` + NM/2.
+``valid`` of the replica, including those discarded in a slew), and only differences of t are
+used. A dwell whose first sample has index t\ :sub:`s` has its middle at t\ :sub:`s` + NM/2.
 
 Positions are kept in one frame across the whole verify. A position is k + f plus the net delay
 of every slew accepted since the detection dwell (delays count positive, advances negative). The
@@ -395,8 +394,8 @@ NCO coasts and the rate in use stays the coast rate.
 The predicted position at time t is p(t) = p\ :sub:`r` + D (t - t\ :sub:`r`). Before the retune,
 p\ :sub:`r` and t\ :sub:`r` are the latest position and its time, and D is D\ :sub:`c` once known
 and 0 before. At the retune the reference moves to the predicted position at the first sample at
-the new rate, and D becomes 0. Once the residual R below is formed, D = R and the reference is the
-latest position. Only positions at the rate in use enter R.
+the new rate, and D becomes 0. Once the residual R below is formed, D = -R / 2\ :sup:`48` and the
+reference is the latest position. Only positions at the rate in use enter R.
 
 Every verify dwell is centred on p(t) at its middle, rounded half up to a hypothesis with the
 alias rule. The window holds the 25 hypotheses from 12 below the centre to 12 above it. A peak
@@ -411,14 +410,16 @@ Closed rate
 ~~~~~~~~~~~
 
 Let p\ :sub:`a` and p\ :sub:`b` be the first and last positions at the rate in use among the
-dwells that crossed. The residual is::
+verify dwells that crossed (the detection dwell is not one of them). The residual is::
 
     R = -(p_b - p_a) / (t_b - t_a) x 2^48     when t_b - t_a >= N M
     R = 0                                     otherwise (one position, or A = 1)
 
-and ``acq_dll_handover.rate`` = rate in use + R, saturated to 36 bits. The minimum span of one
-dwell length means that two distinct dwells at the rate in use are needed, so A = 1 never divides
-by a zero span.
+with the quotient truncated towards zero and saturated to ±(2\ :sup:`35` - 1), and
+``acq_dll_handover.rate`` = rate in use + R, saturated to 36 bits. The minimum span of one dwell
+length means that two distinct verify dwells at the rate in use are needed, so A = 1 never
+divides by a zero span. A verify pass waits for the division of its last position to end before
+it raises the slew request or the verified pulse.
 
 Slew target
 ~~~~~~~~~~~
@@ -445,6 +446,9 @@ Divider and formats
      - cannot overflow inside one verify
    * - time t
      - unsigned, samples, 32 bits
+     - wraps by design, only differences are used
+   * - position change p\ :sub:`b` - p\ :sub:`a`
+     - magnitude, half-chips, 8 fraction bits, 24 bits
      - saturates
    * - D\ :sub:`c`, R, closed rate
      - signed, 2\ :sup:`-48` half-chip per sample, 36 bits
@@ -452,15 +456,57 @@ Divider and formats
 
 Every quotient comes from one sequential shift-subtract divider with a 64-bit dividend and a
 32-bit divisor. It works on magnitudes, gives one quotient bit per cycle, and applies the sign at
-the end. The fraction, the drift and the slew duration each take one division after the dwell,
-and the next verify dwell starts with the first segment after the last one ends.
+the end. The fraction and the drift take one division after each dwell, and the next verify dwell
+starts with the first segment after the last one ends. The slew duration takes one more at the
+pass.
 
 Accuracy
 ~~~~~~~~
 
-The rate error and the start phase error are stated at 48.3, 51.3 and 60 dB-Hz once measured on
-the acquisition bench with start errors of up to four bins. The code loop pull-in range at its
-pull-in gains is in doc/dll.rst.
+The rate error and the start phase error at 48.3, 51.3 and 60 dB-Hz with start errors of up to
+four bins have not been measured. The figures measured on the unit bench at a high signal level
+are in doc/acq.rst (Verification status). The code loop pull-in range at its pull-in gains is in
+doc/dll.rst.
+
+Hold-in at 48.3 dB-Hz
+~~~~~~~~~~~~~~~~~~~~~
+
+With the reset values (N = 15,000, T\ :sub:`h` = 0.992 F, two misses) the hold-in energy H
+over one dwell has the means below, in units of the floor F. The floor is trained with the
+signal present, which raises it by about 1.5 %, so the noise-only case is taken against that
+floor too. The spread of H over one dwell is 0.0085 F, and the probabilities assume a Gaussian H
+with the model mean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 19 19
+
+   * - Case
+     - H / F, engine
+     - H / F, model
+     - Per dwell
+     - PN loss (two in a row)
+   * - Noise only, false hold
+     - 0.957
+     - 0.955
+     - 1e-5 above T\ :sub:`h`
+     -
+   * - Perfect prompt, false drop
+     - 1.026
+     - 1.025
+     - 3e-5 miss
+     - 1e-9
+   * - Prompt 1.8 dB down (pull-in), false drop
+     - not measured
+     - 1.001, from the signal share
+     - 0.14 miss
+     - 0.019
+
+The engine figures come from ``acq_stats.holdin_noise_design_point`` and
+``holdin_signal_design_point``, with the noise case scaled by the 1.5 % rise of the floor. A
+dwell with the prompt loss of a normal pull-in misses far more often than noise holds, so the
+margin at the reset values is too small on that side (doc/acq.rst, Settings at the design
+point).
 
 Meeting requests
 ----------------
