@@ -44,6 +44,7 @@ module apd_acq
   logic                               ctrl_holdin_start;
   dwell_info_t                        ctrl_handover_info;
   logic                               handover_ctrl_busy;
+  logic          [   AcqHypWidth-1:0] handover_ctrl_target;
   // Observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               ctrl_status_training;
@@ -104,6 +105,7 @@ module apd_acq
       .supervisor_acq_reacq      (supervisor_acq_reacq),
       .codegen_acq_slew_busy     (codegen_acq_slew_busy),
       .handover_ctrl_busy        (handover_ctrl_busy),
+      .handover_ctrl_target      (handover_ctrl_target),
       .segment_ctrl_start        (segment_ctrl_start),
       .segment_ctrl_step         (segment_ctrl_step),
       .segment_ctrl_phase        (segment_ctrl_phase),
@@ -138,6 +140,7 @@ module apd_acq
       .codegen_acq_slew_busy   (codegen_acq_slew_busy),
       .ctrl_handover_verified  (acq_supervisor_verified),
       .handover_ctrl_busy      (handover_ctrl_busy),
+      .handover_ctrl_target    (handover_ctrl_target),
       .acq_codegen_bin         (acq_codegen_bin),
       .acq_dll_handover        (acq_dll_handover)
   );

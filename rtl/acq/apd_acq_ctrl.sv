@@ -14,6 +14,7 @@ module apd_acq_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              codegen_acq_slew_busy,
     input  logic                              handover_ctrl_busy,
+    input  logic          [  AcqHypWidth-1:0] handover_ctrl_target,
     input  logic                              segment_ctrl_start,
     input  logic                              segment_ctrl_step,
     input  logic          [HalfChipWidth-1:0] segment_ctrl_phase,
@@ -517,7 +518,7 @@ module apd_acq_ctrl
       event_search_wrap = 1'b1;
     end
     if (!restart && (ctrl_q == CtrlVerifyCheck)) begin
-      event_verified    = verify_pass && !handover_ctrl_busy && (centre_q == '0);
+      event_verified    = verify_pass && !handover_ctrl_busy && (handover_ctrl_target == '0);
       event_verify_fail = !verify_pass && verify_fail;
     end
     if (!restart && (ctrl_q == CtrlSlewWait) && slew_done) begin
@@ -614,8 +615,8 @@ module apd_acq_ctrl
             if (!handover_ctrl_busy) begin
               slew_verified_q <= 1'b1;
               slew_advance_q  <= 1'b0;
-              slew_count_q    <= SlewWidth'(centre_q);
-              ctrl_q          <= (centre_q == '0) ? CtrlHold : CtrlSlewRequest;
+              slew_count_q    <= SlewWidth'(handover_ctrl_target);
+              ctrl_q          <= (handover_ctrl_target == '0) ? CtrlHold : CtrlSlewRequest;
             end
           end else if (verify_fail) begin
             resume_q <= !fast_q;
@@ -759,6 +760,8 @@ module apd_acq_ctrl
     ctrl_handover_info.period_short = period_short_q;
     ctrl_handover_info.period       = period_q;
     ctrl_handover_info.bin          = bin_offset_q;
+    ctrl_handover_info.pass         = !restart && (ctrl_q == CtrlVerifyCheck) && verify_pass;
+    ctrl_handover_info.centre       = centre_q;
     if (mode == ModeVerify) begin
       ctrl_handover_info.position = verify_hit && !window_edge;
     end else begin

@@ -16,6 +16,7 @@ module apd_acq_handover
     input  logic                              codegen_acq_slew_busy,
     input  logic                              ctrl_handover_verified,
     output logic                              handover_ctrl_busy,
+    output logic        [    AcqHypWidth-1:0] handover_ctrl_target,
     output logic signed [CodeOffsetWidth-1:0] acq_codegen_bin,
     output code_rate_t                        acq_dll_handover
 );
@@ -305,7 +306,124 @@ module apd_acq_handover
     end
   end
 
-  assign handover_ctrl_busy = (step_q != StepIdle) || settle_q;
+  // SLEW TARGET
+  // On a pass the latest position is carried forward by the residual drift to the time of the
+  // request. The product of the rate and the elapsed samples is formed by shift and add, one
+  // multiplier bit per cycle, and the sum and the reduction take a register each. Without a
+  // residual the target is the latest peak.
+  localparam int unsigned ElapsedWidth = 24;
+  localparam int unsigned ProductWidth = CodeOffsetWidth + ElapsedWidth;
+  localparam int unsigned MultCountWidth = $clog2(ElapsedWidth + 1);
+  localparam logic [ProductWidth-1:0] ProductHalf = ProductWidth'(1) << (RateShift - 1);
+
+  typedef enum logic [2:0] {
+    TargetIdle,
+    TargetMultiply,
+    TargetRound,
+    TargetSum,
+    TargetReduce,
+    TargetReady
+  } target_e;
+
+  target_e                           target_step_q;
+  logic        [ MultCountWidth-1:0] mult_count_q;
+  logic        [   ElapsedWidth-1:0] mult_elapsed_q;
+  logic        [   ProductWidth-1:0] mult_operand_q;
+  logic        [   ProductWidth-1:0] mult_product_q;
+  logic signed [  PositionWidth-1:0] base_q;
+  logic signed [  PositionWidth-1:0] drift_steps_q;
+  logic signed [  PositionWidth-1:0] target_position_q;
+  logic        [    AcqHypWidth-1:0] target_q;
+  logic                              target_start;
+  logic        [      TimeWidth-1:0] since_middle;
+  logic        [CodeOffsetWidth-1:0] residual_size;
+  logic        [  PositionWidth-1:0] rounded_steps;
+  // Only the hypothesis bits remain after the reduction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [  PositionWidth-1:0] target_reduced;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign target_start = ctrl_handover_info.pass && (target_step_q == TargetIdle)
+      && (step_q == StepIdle) && !settle_q;
+  assign since_middle = sample_count_q - last_time_q - TimeWidth'(span_min_q >> 1);
+  assign residual_size = residual_q[CodeOffsetWidth-1] ? CodeOffsetWidth'(-residual_q)
+      : CodeOffsetWidth'(residual_q);
+  assign rounded_steps = PositionWidth'((mult_product_q + ProductHalf) >> RateShift);
+
+  always_comb begin
+    target_reduced = target_position_q;
+    if (ctrl_handover_info.period_short) begin
+      if (target_position_q >= period) begin
+        target_reduced = target_position_q - period;
+      end else if (target_position_q < 0) begin
+        target_reduced = target_position_q + period;
+      end
+    end else if (target_position_q < 0) begin
+      target_reduced = '0;
+    end else if (target_position_q > PositionWidth'(AcqHypotheses - 1)) begin
+      target_reduced = PositionWidth'(AcqHypotheses - 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_step_q     <= TargetIdle;
+      mult_count_q      <= '0;
+      mult_elapsed_q    <= '0;
+      mult_operand_q    <= '0;
+      mult_product_q    <= '0;
+      base_q            <= '0;
+      drift_steps_q     <= '0;
+      target_position_q <= '0;
+      target_q          <= '0;
+    end else if (!ctrl_handover_info.pass) begin
+      target_step_q <= TargetIdle;
+    end else begin
+      unique case (target_step_q)
+        TargetIdle: begin
+          if (target_start && !residual_valid_q) begin
+            target_q      <= ctrl_handover_info.centre;
+            target_step_q <= TargetReady;
+          end else if (target_start) begin
+            mult_count_q <= MultCountWidth'(ElapsedWidth);
+            mult_elapsed_q <= (since_middle > TimeWidth'({ElapsedWidth{1'b1}})) ? '1
+                : since_middle[ElapsedWidth-1:0];
+            mult_operand_q <= ProductWidth'(residual_size);
+            mult_product_q <= '0;
+            base_q <= last_position_q - net_slew_q;
+            target_step_q <= TargetMultiply;
+          end
+        end
+        TargetMultiply: begin
+          mult_product_q <= mult_product_q + (mult_elapsed_q[0] ? mult_operand_q : '0);
+          mult_operand_q <= mult_operand_q << 1;
+          mult_elapsed_q <= mult_elapsed_q >> 1;
+          mult_count_q   <= mult_count_q - 1'b1;
+          if (mult_count_q == MultCountWidth'(1)) begin
+            target_step_q <= TargetRound;
+          end
+        end
+        // A negative residual means that the code drifts to later hypotheses
+        TargetRound: begin
+          drift_steps_q <= residual_q[CodeOffsetWidth-1] ? rounded_steps : -rounded_steps;
+          target_step_q <= TargetSum;
+        end
+        TargetSum: begin
+          target_position_q <= base_q + drift_steps_q;
+          target_step_q     <= TargetReduce;
+        end
+        TargetReduce: begin
+          target_q      <= target_reduced[AcqHypWidth-1:0];
+          target_step_q <= TargetReady;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign handover_ctrl_target = target_q;
+  assign handover_ctrl_busy = (step_q != StepIdle) || settle_q
+      || (ctrl_handover_info.pass && (target_step_q != TargetReady));
 
   // HANDOVER AND BIN
   // The code loop holds the closed rate from the cycle after the pulse, so the bin leaves the

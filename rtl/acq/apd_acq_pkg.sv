@@ -163,6 +163,8 @@ package apd_acq_pkg;
     logic                       period_short;  // 2P <= 4096, positions wrap
     logic [AcqHypWidth:0]       period;        // 2P in half-chips
     logic [CodeOffsetWidth-1:0] bin;           // signed bin offset in use
+    logic                       pass;          // verify passed, waiting for the slew target
+    logic [AcqHypWidth-1:0]     centre;        // latest verify peak
   } dwell_info_t;
 
   // Symmetric requantization with round half up

@@ -309,8 +309,14 @@ int main(int argc, char **argv) {
 
   // Handover model: verify positions in one frame that follows the verify slews
   bool frame_open = false;
-  int64_t frame_first = 0, frame_net = 0;
-  uint64_t frame_first_cycle = 0;
+  int64_t frame_first = 0, frame_net = 0, frame_last = 0;
+  uint64_t frame_first_cycle = 0, frame_last_cycle = 0;
+  // Final slew to the latest position carried forward by the residual drift
+  bool slew_predicted = false;
+  int64_t predicted_base = 0, predicted_residual = 0;
+  uint64_t predicted_middle_cycle = 0;
+  uint64_t predicted_checks = 0;
+  double predicted_worst = 0.0;
   bool residual_valid = false;
   int64_t residual = 0;
   uint64_t residual_samples = 0;
@@ -321,6 +327,7 @@ int main(int argc, char **argv) {
   uint64_t miss_dwells = 0, miss_pulses = 0;
   const int64_t rate_limit = (int64_t(1) << 35) - 1;
   auto frame_clear = [&]() {
+    slew_predicted = false;
     frame_open = false;
     frame_net = 0;
     residual_valid = false;
@@ -332,6 +339,8 @@ int main(int argc, char **argv) {
       frame_first_cycle = start_cycle;
       return;
     }
+    frame_last = position;
+    frame_last_cycle = start_cycle;
     int64_t change = position - frame_first;
     const int64_t span = model.code_span();
     if (span > 0 && span <= kHypotheses) {
@@ -439,6 +448,15 @@ int main(int argc, char **argv) {
         expected_slew = verify_centre ? verify_centre : -1;
         expected_advance = false;
         final_slew_expected = verify_centre != 0;
+        if (residual_valid) {
+          const uint64_t half_dwell = uint64_t(std::min<uint32_t>(std::max<uint32_t>(config.seg_len, 32), 64)) *
+                                      (config.dwell_len ? config.dwell_len : 1) / 2;
+          slew_predicted = true;
+          predicted_base = frame_last - frame_net;
+          predicted_residual = residual;
+          predicted_middle_cycle = frame_last_cycle + half_dwell * 16;
+          final_slew_expected = true;
+        }
       } else if (verify_crossings + (config.verify_b - verify_dwells) < needed) {
         decision.fail = true;
         if (searches_left > 1) {
@@ -467,6 +485,26 @@ int main(int argc, char **argv) {
     const int64_t position = newest.valid && !sample_positions.empty() ? sample_positions.front() : word_position;
     const int64_t behind = static_cast<int64_t>(newest.phase) - (position - code_delay);
     return ((behind % span) + span + span / 2) % span - span / 2;
+  };
+
+  // Distance of a slew count from the predicted position at this cycle, modulo the code where it
+  // wraps, and the allowance for the samples between the target's computation and this cycle
+  auto prediction_error = [&](int64_t count, uint64_t at_cycle, double &allowed) -> double {
+    const double samples = (static_cast<double>(at_cycle) - static_cast<double>(predicted_middle_cycle)) / 16.0;
+    const double rate = static_cast<double>(predicted_residual) / 281474976710656.0;
+    double target = static_cast<double>(predicted_base) - rate * samples;
+    const int64_t span = model.code_span();
+    double error = static_cast<double>(count) - target;
+    if (span > 0 && span <= kHypotheses) {
+      error = std::fmod(error, static_cast<double>(span));
+      if (error > span / 2.0) error -= span;
+      if (error < -span / 2.0) error += span;
+    } else {
+      target = std::min(std::max(target, 0.0), static_cast<double>(kHypotheses - 1));
+      error = static_cast<double>(count) - target;
+    }
+    allowed = 0.5 + std::fabs(rate) * 8.0 + 1e-6;
+    return error;
   };
 
   for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
@@ -636,9 +674,22 @@ int main(int argc, char **argv) {
         state_change_at = cycle + 1;
         std::printf("cycle %llu PN_VERIFY entered during the block slew\n", (unsigned long long)(cycle + 1));
       }
-      board.check(requested == expected_slew && bench->slew_advance == expected_advance,
-                  "cycle %llu slew of %d half-chips (advance %d), expected %d (advance %d)",
-                  (unsigned long long)cycle, requested, bench->slew_advance, expected_slew, expected_advance);
+      if (slew_predicted && state == kPnVerify) {
+        double allowed = 0.0;
+        const double error = prediction_error(requested, cycle, allowed);
+        std::printf("cycle %llu final slew %d half-chips, %.3f from the predicted position (allowed %.3f)\n",
+                    (unsigned long long)cycle, requested, error, allowed);
+        board.check(std::fabs(error) <= allowed && !bench->slew_advance,
+                    "cycle %llu final slew of %d half-chips is %.3f from the predicted position", (unsigned long long)cycle,
+                    requested, error);
+        predicted_worst = std::max(predicted_worst, std::fabs(error));
+        ++predicted_checks;
+        slew_predicted = false;
+      } else {
+        board.check(requested == expected_slew && bench->slew_advance == expected_advance,
+                    "cycle %llu slew of %d half-chips (advance %d), expected %d (advance %d)",
+                    (unsigned long long)cycle, requested, bench->slew_advance, expected_slew, expected_advance);
+      }
       if (state == kPnVerify && !bench->slew_advance) verified_slews.push_back(requested);
       if (state == kPnVerify) frame_net += bench->slew_advance ? -requested : requested;
       if (state == kPnVerify && final_slew_expected) {
@@ -832,6 +883,16 @@ int main(int argc, char **argv) {
 
     // EVENTS
     if (bench->detect) ++detect_pulses;
+    if (bench->verified && slew_predicted) {
+      // No request was raised, so the predicted position rounds to zero
+      double allowed = 0.0;
+      const double error = prediction_error(0, cycle, allowed);
+      board.check(std::fabs(error) <= allowed, "cycle %llu no final slew, but the predicted position is %.3f away",
+                  (unsigned long long)cycle, error);
+      ++predicted_checks;
+      slew_predicted = false;
+      final_slew_expected = false;
+    }
     if (bench->verified) {
       ++verified_pulses;
       if (final_slew_running) {
@@ -1064,6 +1125,8 @@ int main(int argc, char **argv) {
                 "no verified pulse or %lld half-chips left against %.2f of drift", (long long)aligned_residual, drift);
   }
 
+  std::printf("final slews to a predicted position %llu, worst distance %.3f half-chip\n",
+              (unsigned long long)predicted_checks, predicted_worst);
   std::printf("handover pulses %llu, closed-rate checks %llu, hold-in misses %llu (pulses %llu)\n",
               (unsigned long long)handover_pulses, (unsigned long long)handover_closed_checks,
               (unsigned long long)miss_dwells, (unsigned long long)miss_pulses);
