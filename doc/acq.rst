@@ -540,10 +540,14 @@ specification:
   not formed, since it needs a read port of the cell register files between
   dwells.
 - Verify runs at the rate of the detecting bin throughout. The retune by the
-  coarse drift, the centring on the predicted position with the 25-hypothesis
-  window and the slew to the predicted position at the slew's end are not
-  built. The window stays at five hypotheses and follows the latest peak, and
-  the final slew goes to the latest peak as before.
+  coarse drift and the centring on the predicted position with the
+  25-hypothesis window are not built. The window stays at five hypotheses and
+  follows the latest peak.
+- The final slew goes to the position predicted for the time of the request,
+  not for the end of the slew. The code drifts by less than 0.11 half-chip
+  while a slew runs (4095 half-chips at 0.5 Mchip/s with 14 chip/s left), so
+  the step count S is not kept. Without a residual the slew goes to the latest
+  peak as before.
 - Every other rule is built. Positions are taken from verify dwells that
   cross with the maximum off the window edges, carry the net delay of the
   recentre slews, and are unwrapped modulo 2P for a code of at most 2048
@@ -555,10 +559,14 @@ specification:
 Each position starts a short sequence. One cycle forms the change and the
 elapsed samples, one unwraps the change and compares the span with NM, and
 then the shift-subtract divider ``apd_acq_divider`` forms
-(magnitude x 2^48) / samples over 64 cycles. A pass waits in the verify check
-until the sequence and the closed-rate register have finished, which delays
-the slew request or the verified pulse by about 70 cycles. The decision of
-a dwell that does not pass is not delayed, so the dwell timing above holds.
+(magnitude x 2^48) / samples over 64 cycles. On a pass the engine then
+multiplies the residual by the samples from the middle of the last position's
+dwell (shift and add over 24 cycles), rounds the drift to the nearest
+half-chip, adds it to that position in the present hypothesis frame and
+reduces the sum modulo 2P (or clamps it to the line for a longer code). A pass
+waits in the verify check until all of this has finished, which delays the
+slew request or the verified pulse by about 100 cycles. The decision of a
+dwell that does not pass is not delayed, so the dwell timing above holds.
 
 With whole positions the residual is off by up to one half-chip over the span
 of the positions, which at the design point (N = 15,000, two verify dwells
@@ -1215,7 +1223,9 @@ checker and from random initial state.
 The bench also checks the handover in every test. It keeps the verify
 positions from the dwell results of the model and the slews it sees, forms the
 residual itself, and compares ``acq_dll_handover`` with it at every verified
-pulse, as well as the zero bin after it. It expects one
+pulse, as well as the zero bin after it. A final slew after a residual is
+checked against the position that the bench predicts from the same residual,
+within half a half-chip plus the drift over 8 samples. It expects one
 ``acq_supervisor_pn_miss`` pulse within 12 cycles of every hold-in dwell that
 misses in its hold-in model. The handover tests below also compare the closed
 rate with the rate offset of the stimulus. They allow 1.5 half-chips over the
