@@ -543,11 +543,8 @@ specification:
   coarse drift and the centring on the predicted position with the
   25-hypothesis window are not built. The window stays at five hypotheses and
   follows the latest peak.
-- The final slew goes to the position predicted for the time of the request,
-  not for the end of the slew. The code drifts by less than 0.11 half-chip
-  while a slew runs (4095 half-chips at 0.5 Mchip/s with 14 chip/s left), so
-  the step count S is not kept. Without a residual the slew goes to the latest
-  peak as before.
+- Without a residual the final slew goes to the latest peak, which is the
+  latest position except when that dwell's maximum lay on a window edge.
 - Every other rule is built. Positions are taken from verify dwells that
   cross with the maximum off the window edges, carry the net delay of the
   recentre slews, and are unwrapped modulo 2P for a code of at most 2048

@@ -424,12 +424,13 @@ it raises the slew request or the verified pulse.
 Slew target
 ~~~~~~~~~~~
 
-On a pass the replica is delayed to the predicted position at the end of the slew. With the
-request raised at time t\ :sub:`q` and S half-chip steps counted in the last verify dwell, a delay
-of c half-chips lasts c NM / S samples. The engine forms c\ :sub:`0` = round(p(t\ :sub:`q`)) and
-requests c = round(p(t\ :sub:`q` + c\ :sub:`0` NM / S)), both rounded half up and reduced to
-0 to 2P - 1 for a code of at most 2048 chips. No request is raised for c = 0. The prompt then
-starts within a quarter chip of the code plus the error of p.
+On a pass the replica is delayed by c, the predicted position p(t\ :sub:`q`) at the time
+t\ :sub:`q` at which the pass is decided, less the net delay of the slews already made, rounded
+to the nearest half-chip. c is reduced modulo 2P
+for a code of at most 2048 chips and clamped to 0 to 4095 for a longer one. No request is raised
+for c = 0. The code also drifts while the slew runs, by less than 0.11 half-chip (a 4095
+half-chip delay at 0.5 Mchip/s with 14 chip/s left), and that part is left out. The prompt then
+starts within a quarter chip of the code plus the error of p and that drift.
 
 Divider and formats
 ~~~~~~~~~~~~~~~~~~~
@@ -457,8 +458,7 @@ Divider and formats
 Every quotient comes from one sequential shift-subtract divider with a 64-bit dividend and a
 32-bit divisor. It works on magnitudes, gives one quotient bit per cycle, and applies the sign at
 the end. The fraction and the drift take one division after each dwell, and the next verify dwell
-starts with the first segment after the last one ends. The slew duration takes one more at the
-pass.
+starts with the first segment after the last one ends.
 
 Accuracy
 ~~~~~~~~
