@@ -489,8 +489,8 @@ back-to-back dwells without moving the code. After each dwell that crosses
 residual code Doppler can move the peak by up to half a half-chip per
 dwell. Verify passes when A dwells have crossed and fails as soon as the
 remaining dwells cannot reach A. On a pass the engine delays the replica by the
-latest centre (no request if it is 0), waits for the slew to end, and pulses
-``acq_supervisor_verified``. On a failure it pulses
+target of Code-rate handover below (no request if it is 0), waits for the
+slew to end, and pulses ``acq_supervisor_verified``. On a failure it pulses
 ``acq_supervisor_verify_fail``.
 
 After fast reacquisition the centre may not wander far from the stored code
