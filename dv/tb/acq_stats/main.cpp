@@ -14,6 +14,8 @@
 
 #include "Vapd_tb_acq.h"
 #include "acq_float.h"
+#include "estimate.h"
+#include "handover.h"
 #include "holdin.h"
 #include "options.h"
 #include "pn_code.h"
@@ -84,9 +86,11 @@ std::vector<double> number_list(const std::string &text) {
 // optionally the Bi-phase-L, PN-spread carrier at the set C/N0
 class BasebandSource {
  public:
-  BasebandSource(const CaseFile &cases, std::vector<uint8_t> code, uint64_t seed)
+  BasebandSource(const CaseFile &cases, std::vector<uint8_t> code, uint64_t seed, bool silent, bool noiseless)
       : code_(std::move(code)), noise_(seed, "noise"), data_(seed, "data") {
     signal_ = cases.has("cn0_dbhz");
+    silent_ = silent;
+    noiseless_ = noiseless;
     const double cn0 = cases.number("cn0_dbhz", 0.0);
     doppler_ = cases.number("doppler", 0.0);
     code_rate_ = cases.number("chip_rate", 3.08e6) + cases.number("code_doppler", 0.0);
@@ -102,12 +106,13 @@ class BasebandSource {
     noise_rms_ = rms;
     // Complex noise of 2 rms^2 over the baseband rate gives N0, and the carrier power is C = A^2
     const double density = 2.0 * rms * rms / kBasebandRate;
-    amplitude_ = signal_ ? std::sqrt(density * cn0_linear_) : 0.0;
+    amplitude_ = (signal_ && !silent_) ? std::sqrt(density * cn0_linear_) : 0.0;
   }
 
   void next(int &re, int &im) {
-    double value_re = noise_rms_ * noise_.normal();
-    double value_im = noise_rms_ * noise_.normal();
+    const double noise_scale = noiseless_ ? 0.0 : noise_rms_;
+    double value_re = noise_scale * noise_.normal();
+    double value_im = noise_scale * noise_.normal();
     if (signal_) {
       const size_t chip = static_cast<size_t>(std::floor(code_phase_)) % code_.size();
       const double half = symbol_phase_ - std::floor(symbol_phase_);
@@ -130,6 +135,7 @@ class BasebandSource {
   }
 
   double amplitude() const { return amplitude_; }
+  double code_phase() const { return code_phase_; }  // chips
 
  private:
   static int clip(double value) {
@@ -140,6 +146,8 @@ class BasebandSource {
   std::vector<uint8_t> code_;
   Rng noise_, data_;
   bool signal_ = false;
+  bool silent_ = false;     // noise of the signal case with the signal left out
+  bool noiseless_ = false;  // the signal alone, scaled for the set noise level
   bool bit_ = false;
   double cn0_linear_ = 0.0;
   double noise_rms_ = 0.0, amplitude_ = 0.0;
@@ -180,6 +188,7 @@ class ReplicaSource {
   }
 
   uint64_t increment() const { return increment_; }
+  double half_chip() const { return h_ + std::ldexp(static_cast<double>(accumulator_), -48); }
 
  private:
   std::vector<uint8_t> code_;
@@ -267,12 +276,21 @@ void summarize(const Plusargs &args, const CaseFile &cases, const std::string &b
   double low = 0.0, high = 0.0;
   wilson(detections, dwells, low, high);
   const double rate = dwells ? double(detections) / dwells : 0.0;
+  if (shares_failed) finish(false, std::to_string(shares_failed) + " share tests failed");
+  if (dwells == 0) finish(false, "no dwells");
+  if (cases.has("false_alarm_rate")) {
+    const double target = cases.number("false_alarm_rate", 0.0);
+    std::printf("pooled false alarms: %llu in %llu dwells, %.4f (95%% interval %.4f to %.4f), programmed %.4f, "
+                "limits %.4f to %.4f\n",
+                (unsigned long long)detections, (unsigned long long)dwells, rate, low, high, target, 0.8 * target,
+                1.2 * target);
+    const bool inside = low >= 0.8 * target && high <= 1.2 * target;
+    finish(inside, inside ? "" : "pooled false-alarm interval is not inside +-20% of the programmed rate");
+  }
   const double expected = cases.number("model_detection", 0.0);
   const std::string criterion = args.text("criterion", cases.text("criterion", "full"));
   std::printf("pooled RTL detection: %llu in %llu dwells, %.4f (95%% interval %.4f to %.4f), model %.4f\n",
               (unsigned long long)detections, (unsigned long long)dwells, rate, low, high, expected);
-  if (shares_failed) finish(false, std::to_string(shares_failed) + " share tests failed");
-  if (dwells == 0) finish(false, "no dwells");
 
   // The RTL and model detection probabilities differ by at most the rate at which their decisions on
   // the same noise differ, so a bound on that rate bounds the difference without a long run.
@@ -287,6 +305,34 @@ void summarize(const Plusargs &args, const CaseFile &cases, const std::string &b
   }
   const bool inside = low >= expected - 0.05 && high <= expected + 0.05;
   finish(inside, inside ? "" : "pooled interval is not inside the model +-5 points");
+}
+
+// One line per model dwell for the cell statistics of doc/acq.rst: the floor, the cell mean, the
+// largest cell, and the cells at the signal's code offset (k = replica minus received half-chips,
+// taken at the dwell end) with the mean of the cells away from it.
+void report_dwell(const AcqFloatDwell &dwell, const std::vector<double> &cells, double code_phase, double half_chip,
+                  int span) {
+  double offset = std::fmod(half_chip - 2.0 * code_phase, static_cast<double>(span));
+  if (offset < 0.0) offset += span;
+  const int nearest = static_cast<int>(std::lround(offset)) % span;
+  double best = 0.0, away = 0.0;
+  int best_index = nearest, away_count = 0;
+  for (int k = 0; k < AcqFloat::kHypotheses; ++k) {
+    const int apart = std::abs(((k - nearest) % span + span + span / 2) % span - span / 2);
+    if (apart <= 1 && cells[k] > best) {
+      best = cells[k];
+      best_index = k;
+    }
+    if (apart > 4) {
+      away += cells[k];
+      ++away_count;
+    }
+  }
+  std::printf("dwell %s floor %.6e mean %.6e peak %d %.6e offset %.3f signal %d %.6e away %.6e cells",
+              dwell.training ? "training" : "decision", dwell.floor_before, dwell.mean, dwell.peak_index, dwell.peak,
+              offset, best_index, best, away_count ? away / away_count : 0.0);
+  for (int k = nearest - 3; k <= nearest + 3; ++k) std::printf(" %.6e", cells[(k + span) % span]);
+  std::printf("\n");
 }
 
 }  // namespace
@@ -306,6 +352,12 @@ int main(int argc, char **argv) {
   std::string error;
   if (!spec.load(cases, error)) finish(false, error);
   const std::vector<uint8_t> code = make_code(spec);
+
+  if (args.has("handover_model")) return run_handover(args, cases);
+  if (args.has("estimate")) {
+    run_estimate(args, cases);
+    finish(true, "");
+  }
 
   // ANALYTIC TABLE
   // Cells taken as independent chi-square variables with 2N degrees of freedom over an exact floor,
@@ -349,7 +401,8 @@ int main(int argc, char **argv) {
   model_config.external_decisions = !model_only;
   AcqFloat model(model_config);
 
-  BasebandSource baseband(cases, code, seed);
+  BasebandSource baseband(cases, code, seed, args.has("no_signal"), args.has("signal_only"));
+  const bool dwell_report = args.has("dwell_report");
   ReplicaSource replica(code, chip_rate);
   Rng slots(seed, "slot");
   const uint64_t slot = slots.below(16);
@@ -555,6 +608,7 @@ int main(int argc, char **argv) {
       model_enable.push_back(decision);
       model_tally.add(decision);
       if (!dwell.training) ratios.push_back(dwell.peak_over_floor);
+      if (dwell_report) report_dwell(dwell, model.cells(), baseband.code_phase(), replica.half_chip(), span);
       if (verbose)
         std::printf("model dwell%s: peak %d at %.4f of the floor, mean %.1f, %s\n", dwell.training ? " (training)" : "",
                     dwell.peak_index, dwell.peak_over_floor, dwell.mean, dwell.detect ? "detect" : "no detection");
@@ -679,7 +733,7 @@ int main(int argc, char **argv) {
           "the first threshold after an enable is off the scale of the rest of that enable by more than 25%");
 
   // TARGETS
-  if (cases.has("false_alarm_rate")) {
+  if (cases.has("false_alarm_rate") && !args.has("share")) {
     const double target = cases.number("false_alarm_rate", 0.0);
     std::printf("false alarms: programmed %.4f, measured %.4f, interval %.4f to %.4f, limits %.4f to %.4f\n", target,
                 rtl_rate, low, high, 0.8 * target, 1.2 * target);
