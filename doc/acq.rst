@@ -706,20 +706,12 @@ We chose these values as follows.
   of the architecture (0.3 dB Doppler, 1.1 dB straddle, 0.2 dB band-limiting,
   3 dB data transitions) and 0.1 dB of requantization leave -12.8 dB. With
   N = 15,000 (34.6 ms) and the threshold for 1 % false alarms per dwell over
-  the 2046 distinct cells of the code, a Gaussian estimate gives a detection
-  probability per dwell of about 0.97. The double-precision model of the
-  engine gives much less. With 60 kHz of carrier and a quarter bin of code
-  Doppler it detected in 161 of 200 dwells, 0.805 (95 % interval 0.745 to
-  0.854), and in 27 of a further 40 with another seed. With no carrier or
-  code Doppler it detected in 77 of 100 (0.68 to 0.84), so the shortfall is
-  not in the Doppler terms::
-
-      build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt \
-          +model_only +enables=4 +dwells_per_enable=50 +seed=9604
-
-  The model leaves out requantization and front-end band-limiting, so the
-  engine is expected to do slightly worse. We have not found which loss the estimate
-  understates.
+  the 2046 distinct cells of the code, that alone would give a detection
+  probability per dwell of about 0.97. The signal also raises the floor by
+  about 1.45 %, and the straddle changes from dwell to dwell, so the
+  double-precision model detects in only about 0.80 of the dwells at this N
+  (see Detection at the design point, which also gives the dwell length and
+  bin count that restore 0.97).
 - ``thresh_mult`` for both columns is the 1 % entry of the analytic table for
   2046 cells that ``dv/tb/acq_stats`` computes (``+analytic``). That table is
   known to be high for short dwells, so the strong-signal rate at N = 256 is
@@ -910,6 +902,124 @@ to 0.477)::
 The same command with ``+enables=10 +seed=9402`` gave 224 of 500 (0.448),
 so the two runs together give 0.447 over 1500 dwells (0.421 to 0.472). The
 tests use 0.446.
+
+Detection at the design point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the design point (``acq_stats_design_point``: M = 48, N = 15,000, 48.3
+dB-Hz, 60 kHz of carrier and a quarter bin of code Doppler) the model detects
+in 160 of 200 dwells, 0.800 (0.739 to 0.850). We ran the model twice on the
+same noise, once with the signal and once without it (``+no_signal``), and
+compared the two runs dwell by dwell. A third run kept the signal and left
+out the noise (``+signal_only``), which gives the signal energy of every cell
+directly. Energies below are relative to the noise mean of a cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity (200 decision dwells, seed 9701)
+     - With the signal
+     - Noise only
+   * - floor F before the dwell
+     - +1.446 % (sd 0.020 % over the dwells)
+     - reference
+   * - mean of the cells more than four half-chips from the signal
+     - +1.438 %
+     - reference
+   * - signal energy of the best cell, noiseless run (40 dwells)
+     - 0.0606 (0.047 to 0.073)
+     - 0
+   * - dwells with the largest cell above the threshold
+     - 160 (0.800)
+     - 198 (0.990) with the threshold of the noise-only floor
+
+The shortfall comes from the floor. Every cell away from the peak correlates
+the signal with a code that matches it only by chance. A segment holds about
+seven chips, so this partial correlation is a sum of a few runs of equal
+samples, and it adds about three quarters of the samples per chip times the
+per-sample SNR to every such cell (even shifts leave runs of one chip, odd
+shifts runs of half a chip, less the runs cut by the segment edges and by
+data transitions). At 3.08 Mchip/s and 48.3 dB-Hz this is 1.49 % by that
+count and 1.45 % as measured. The floor and the threshold rise with it, but
+the peak cell, whose code matches, does not. The threshold therefore climbs
+by 1.5 % of the noise mean towards a peak that stands only about 5.7 % above
+the noise, and the same dwells judged against the noise-only floor detect in
+0.99 of the cases. The same rise is the 1.5 % by which the hold-in floor reads
+high (Settings at the design point). It scales with the samples per chip, so
+it is about 0.6 times as large at 5 Mchip/s.
+
+A smaller part comes from the straddle. The best cell of a dwell holds from
+0.047 to 0.073, depending on where the code offset falls between two
+hypotheses, and a Gaussian estimate with the average straddle loss overstates
+the detection probability of the worst dwells.
+
+The corrected estimate (``+estimate``) raises the threshold by the floor rise,
+correlates neighbouring cells by 0.25, and draws the straddle of each dwell.
+With the straddle of rectangular chips it gives 0.64 at N = 15,000, which is
+low, because the straddled cells of the model hold 0.004 to 0.008 more than a
+triangular correlation gives, for a reason we have not found. With the cell
+energies of the noiseless run (``+cells_from``) it gives 0.78, against 0.80
+from the model. The 0.3 dB of band-limiting and requantization that the model
+leaves out lower it further (``+extra_loss_db=0.3``)::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt +model_only \
+        +enables=1 +dwells_per_enable=40 +seed=9701 +dwell_report +signal_only > signal_only.log
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt \
+        +estimate=15000,20000,25000,30000 +cells_from=signal_only.log
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - ``thresh_mult`` (1 %)
+     - Dwell
+     - Former estimate
+     - Corrected estimate
+     - With 0.3 dB more loss
+     - Model
+   * - 15,000
+     - 67929
+     - 34.6 ms
+     - 0.99
+     - 0.78
+     - 0.70
+     - 0.800 (0.739 to 0.850), 200 dwells
+   * - 20,000
+     - 67605
+     - 46.1 ms
+     - 1.00
+     - 0.91
+     - 0.86
+     - not run
+   * - 25,000
+     - 67385
+     - 57.6 ms
+     - 1.00
+     - 0.97
+     - 0.94
+     - 0.975 (0.929 to 0.992), 120 dwells
+   * - 30,000
+     - 67222
+     - 69.1 ms
+     - 1.00
+     - 0.99
+     - 0.98
+     - see below
+
+The model runs at N = 25,000 and 30,000 use the cases
+``acq_stats_design_point_25000`` and ``_30000`` with ``+model_only +enables=2
++dwells_per_enable=60`` and seeds 975 and 976. Their code Doppler is a quarter
+of the bin spacing that each dwell length needs.
+
+To reach the detection probability of about 0.97 per dwell that the design
+point was sized for, N must grow to 25,000 segments. The quarter-chip slip per
+dwell then allows 4.34 chip/s of residual, so the bins are 8.68 chip/s apart
+(``bin_step`` = 234562481), and 21 bins cover ±91 chip/s at 3.08 Mchip/s (33
+bins cover ±143 chip/s at 5 Mchip/s). A search over every bin then takes 1.21 s
+in place of 0.45 s. With the engine's own losses N = 25,000 gives about 0.94
+by the corrected estimate, and N = 30,000 (26 bins of 7.23 chip/s,
+``bin_step`` = 195468734) gives 0.98. The register reset values still hold
+the N = 15,000 column of Settings at the design point.
 
 Measured results
 ~~~~~~~~~~~~~~~~
