@@ -45,6 +45,7 @@ class Scene {
 
   // Position of the signal in the frame: replica minus received, in half-chips, unwrapped
   double truth() const { return replica_ - 2.0 * phase_; }
+  void set_level(double level) { level_ = level; }
   double replica() const { return replica_; }
   void set_rate(double offset) { rate_ = offset; }
 
@@ -55,8 +56,8 @@ class Scene {
     double level = (symbol_ - std::floor(symbol_)) < 0.5 ? 1.0 : -1.0;
     if (bit_) level = -level;
     if (code_[static_cast<size_t>(chip)]) level = -level;
-    re += amplitude_ * level * rotor_re_;
-    im += amplitude_ * level * rotor_im_;
+    re += level_ * amplitude_ * level * rotor_re_;
+    im += level_ * amplitude_ * level * rotor_im_;
     half_chip = static_cast<int64_t>(std::floor(replica_));
 
     // ADVANCE
@@ -82,7 +83,7 @@ class Scene {
   const std::vector<uint8_t> &code_;
   Rng &rng_;
   int64_t period_ = 1;
-  double noise_rms_ = 0.0, amplitude_ = 0.0;
+  double noise_rms_ = 0.0, amplitude_ = 0.0, level_ = 1.0;
   double chip_step_ = 0.0, replica_step_ = 0.0, symbol_step_ = 0.0, carrier_step_ = 0.0;
   double phase_ = 0.0, replica_ = 0.0, symbol_ = 0.0, rate_ = 0.0;
   double rotor_re_ = 1.0, rotor_im_ = 0.0, turn_re_ = 1.0, turn_im_ = 0.0;  // carrier phasor
@@ -184,11 +185,18 @@ double percentile(std::vector<double> values, double quantile) {
 }  // namespace
 
 int run_handover(const Plusargs &args, const CaseFile &cases) {
+  HandoverFigures figures;
+  if (!handover_model(args, cases, figures)) return 1;
+  std::printf("%s\n", figures.passed > 0 ? "PASS" : "FAIL");
+  return figures.passed > 0 ? 0 : 1;
+}
+
+bool handover_model(const Plusargs &args, const CaseFile &cases, HandoverFigures &figures) {
   CodeSpec spec;
   std::string error;
   if (!spec.load(cases, error)) {
     std::printf("FAIL: %s\n", error.c_str());
-    return 1;
+    return false;
   }
   const std::vector<uint8_t> code = make_code(spec);
 
@@ -197,15 +205,18 @@ int run_handover(const Plusargs &args, const CaseFile &cases) {
   config.dwell_len = static_cast<int>(args.integer("dwell_len", cases.unsigned_value("dwell_len", 15000)));
   config.verify_a = static_cast<int>(args.integer("verify_a", cases.unsigned_value("verify_a", 2)));
   config.verify_b = static_cast<int>(args.integer("verify_b", cases.unsigned_value("verify_b", 3)));
-  config.code_half_chips = 2 * static_cast<int64_t>(code.size());
+  config.code_half_chips = code.size() <= 2048 ? 2 * static_cast<int64_t>(code.size()) : 0;
   const double chip_rate = args.number("chip_rate", cases.number("chip_rate", 3.08e6));
   const double cn0 = args.number("cn0_dbhz", cases.number("cn0_dbhz", 48.3));
   const double multiple = args.integer("thresh_mult", cases.unsigned_value("thresh_mult", 67929)) / 65536.0;
   const double bin_step = static_cast<double>(cases.unsigned_value("bin_step", 378302369));
   const double bin_chips = bin_step / 281474976710656.0 * kBasebandRate / 2.0;  // chip/s per bin
-  const double start_bins = args.number("start_bins", 0.0);
-  const int trials = static_cast<int>(args.integer("trials", 100));
+  const double start_bins = args.number("start_bins", cases.number("start_bins", 0.0));
+  const int trials = static_cast<int>(args.integer("trials", cases.unsigned_value("model_trials", 100)));
   const int gap = static_cast<int>(args.integer("gap_segments", 2));
+  const double start_sign = cases.number("start_sign", 0.0);   // 0 draws the sign
+  const double bin_spread = cases.number("bin_spread", 1.0);   // width of the drawn part of the start error
+  const int faded_dwell = static_cast<int>(cases.unsigned_value("fade_verify_dwell", 0));  // signal off in it
   const bool verbose = args.has("verbose");
   const double noise_rms = cases.number("noise_rms", 401.0);
   const double dwell_samples = static_cast<double>(config.dwell_len) * config.seg_len;
@@ -216,12 +227,12 @@ int run_handover(const Plusargs &args, const CaseFile &cases) {
               cn0, chip_rate / 1e6, config.seg_len, config.dwell_len, config.verify_a, config.verify_b, bin_chips,
               start_bins, trials);
 
-  std::vector<double> rate_errors, phase_errors;
+  std::vector<double> &rate_errors = figures.rate_errors, &phase_errors = figures.phase_errors;
   int detected = 0, passed = 0, failed = 0, retunes = 0;
   for (int trial = 0; trial < trials; ++trial) {
     // Code Doppler left by the detecting bin, start_bins bins plus up to half a bin either side
-    const double sign = rng.bit() ? 1.0 : -1.0;
-    const double offset = sign * (start_bins + rng.uniform() - 0.5) * bin_chips;
+    const double sign = start_sign != 0 ? start_sign : (rng.bit() ? 1.0 : -1.0);
+    const double offset = sign * (start_bins + bin_spread * (rng.uniform() - 0.5)) * bin_chips;
     Scene scene(code, chip_rate, offset, cases.number("symbol_rate", 216e3), cases.number("doppler", 0.0), cn0,
                 noise_rms, rng);
     HandoverModel model(config);
@@ -243,11 +254,14 @@ int run_handover(const Plusargs &args, const CaseFile &cases) {
     // VERIFY
     int64_t start = static_cast<int64_t>(dwell_samples) + gap * config.seg_len;
     int64_t last_start = 0;
+    int verify_dwell = 0;
     double steps = 0.0;  // half-chip steps counted in the last verify dwell
     while (!model.passed() && !model.failed()) {
       const double middle = static_cast<double>(start) + 0.5 * dwell_samples;
       set_hypotheses(dwell, model.centre(middle), config.window_half, rng);
       const double threshold = multiple * floor;
+      ++verify_dwell;
+      scene.set_level(verify_dwell == faded_dwell ? 0.0 : 1.0);
       run_dwell(scene, dwell, config.seg_len, config.dwell_len, sample, start);
       last_start = start;
       steps = std::floor(dwell.replica_end) - std::floor(dwell.replica_first);
@@ -300,25 +314,25 @@ int run_handover(const Plusargs &args, const CaseFile &cases) {
   }
 
   // FIGURES
-  auto summary = [](const std::vector<double> &values, double &mean, double &spread, double &bound) {
-    mean = spread = bound = 0.0;
-    if (values.empty()) return;
-    for (double value : values) mean += value;
-    mean /= values.size();
-    for (double value : values) spread += (value - mean) * (value - mean);
-    spread = values.size() > 1 ? std::sqrt(spread / (values.size() - 1)) : 0.0;
-    std::vector<double> magnitudes;
-    for (double value : values) magnitudes.push_back(std::fabs(value));
-    bound = percentile(magnitudes, 0.99);
-  };
-  double rate_mean, rate_spread, rate_bound, phase_mean, phase_spread, phase_bound;
-  summary(rate_errors, rate_mean, rate_spread, rate_bound);
-  summary(phase_errors, phase_mean, phase_spread, phase_bound);
+  figures.passed = passed;
+  summarize_errors(rate_errors, figures.rate_mean, figures.rate_spread, figures.rate_bound);
+  summarize_errors(phase_errors, figures.phase_mean, figures.phase_spread, figures.phase_bound);
   std::printf("handover figures: C/N0 %.1f, %.2f Mchip/s, start %.1f bins: %d trials, %d detected, %d passed, "
               "%d failed, %d retunes; rate error mean %+.3f sd %.3f 99%% |e| %.3f chip/s; start phase mean %+.4f "
               "sd %.4f 99%% |e| %.4f chip\n",
-              cn0, chip_rate / 1e6, start_bins, trials, detected, passed, failed, retunes, rate_mean, rate_spread,
-              rate_bound, phase_mean, phase_spread, phase_bound);
-  std::printf("%s\n", passed > 0 ? "PASS" : "FAIL");
-  return passed > 0 ? 0 : 1;
+              cn0, chip_rate / 1e6, start_bins, trials, detected, passed, failed, retunes, figures.rate_mean,
+              figures.rate_spread, figures.rate_bound, figures.phase_mean, figures.phase_spread, figures.phase_bound);
+  return true;
+}
+
+void summarize_errors(const std::vector<double> &values, double &mean, double &spread, double &bound) {
+  mean = spread = bound = 0.0;
+  if (values.empty()) return;
+  for (double value : values) mean += value;
+  mean /= values.size();
+  for (double value : values) spread += (value - mean) * (value - mean);
+  spread = values.size() > 1 ? std::sqrt(spread / (values.size() - 1)) : 0.0;
+  std::vector<double> magnitudes;
+  for (double value : values) magnitudes.push_back(std::fabs(value));
+  bound = percentile(magnitudes, 0.99);
 }

@@ -347,6 +347,7 @@ int main(int argc, char **argv) {
   if (args.has("summary")) summarize(args, cases, argv[0]);
   std::printf("started at %lld\n", static_cast<long long>(std::time(nullptr)));
   if (cases.has("holdin_dwells")) return run_holdin(args, cases, argc, argv);
+  if (cases.has("handover_trials") && !args.has("handover_model")) return run_handover_rtl(args, cases, argc, argv);
 
   CodeSpec spec;
   std::string error;
