@@ -997,7 +997,7 @@ shifts runs of half a chip, less the runs cut by the segment edges and by
 data transitions). At 3.08 Mchip/s and 48.3 dB-Hz this is 1.49 % by that
 count and 1.45 % as measured. The floor and the threshold rise with it, but
 the peak cell, whose code matches, does not. The threshold therefore climbs
-by 1.5 % of the noise mean towards a peak that stands only about 5.7 % above
+by 1.5 % of the noise mean towards a peak that stands only about 6 % above
 the noise, and the same dwells judged against the noise-only floor detect in
 0.99 of the cases. The same rise is the 1.5 % by which the hold-in floor reads
 high (Settings at the design point). It scales with the samples per chip, so
@@ -1075,6 +1075,264 @@ in place of 0.45 s. With the engine's own losses N = 25,000 gives about 0.94
 by the corrected estimate, and N = 30,000 (26 bins of 7.23 chip/s,
 ``bin_step`` = 195468734) gives 0.98. The register reset values still hold
 the N = 15,000 column of Settings at the design point.
+
+Handover model
+~~~~~~~~~~~~~~
+
+``dv/models/acq_handover`` is a double-precision model of the code-rate
+handover, written from doc/interface.rst (Acquisition handover). It forms the
+fraction, the coarse drift and the retune, the predicted centre of every
+verify dwell with its 25-hypothesis window, the residual over a span of at
+least NM samples and the slew to the predicted position at the slew's end.
+The acq_stats bench runs it with ``+handover_model`` over many verify
+sequences. The signal is built sample by sample as in the detection runs
+(rectangular chips, Bi-phase-L data, 60 kHz of carrier, no requantization),
+with its code rate offset from the detecting bin by the start error plus a
+uniform part of up to half a bin either way. Each dwell correlates the window
+and its two neighbours, and 32 cells away from the signal stand in for the
+cell mean of the floor. A sequence starts with a detection dwell whose
+largest cell near the signal crosses the threshold, so search false alarms
+elsewhere are left out. Decisions come M + 4 samples after the last sample of
+a dwell and two segments pass between dwells.
+
+The errors are the closed rate less the code rate of the stimulus, and the
+code left between the prompt and the received code at the end of the final
+slew. The table is for the design-point case
+``acq_handover_design_point`` (M = 48, N = 15,000, 2 of 3, bins of 14 chip/s)
+with 60 trials per row at 3.08 Mchip/s (seeds 8100 to 8114) and 40 at
+5 Mchip/s (seeds 8200 to 8214), so the 99 % column of a row is close to its
+largest error. A failed verify is one that the model ends without a pass, and it has
+no errors::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_handover_design_point.txt +handover_model \
+        +chip_rate=3.08e6 +cn0_dbhz=51.3 +start_bins=4 +trials=60 +seed=8109
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0, start error
+     - Passed (detected)
+     - Rate error, mean and sd
+     - Rate error, 99 %
+     - Code left, sd
+     - Code left, 99 %
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 0 bins
+     - 41 (48)
+     - -1.0, 3.4 chip/s
+     - 7.4 chip/s
+     - 0.16 chip
+     - 0.31 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 1 bin
+     - 34 (46)
+     - +0.4, 3.5 chip/s
+     - 8.8 chip/s
+     - 0.15 chip
+     - 0.29 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 2 bins
+     - 16 (27)
+     - -1.0, 3.1 chip/s
+     - 5.0 chip/s
+     - 0.18 chip
+     - 0.28 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 3 bins
+     - 5 (8)
+     - +0.3, 4.4 chip/s
+     - 5.9 chip/s
+     - 0.05 chip
+     - 0.07 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 4 bins
+     - 0 (3)
+     - none
+     - none
+     - none
+     - none
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 0 bins
+     - 60 (60)
+     - -0.6, 2.7 chip/s
+     - 4.9 chip/s
+     - 0.19 chip
+     - 0.33 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 1 bin
+     - 60 (60)
+     - -0.1, 2.5 chip/s
+     - 6.1 chip/s
+     - 0.13 chip
+     - 0.27 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 2 bins
+     - 60 (60)
+     - +0.1, 3.7 chip/s
+     - 11.9 chip/s
+     - 0.17 chip
+     - 0.31 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 3 bins
+     - 59 (59)
+     - -0.1, 6.3 chip/s
+     - 14.2 chip/s
+     - 0.18 chip
+     - 0.48 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 4 bins
+     - 48 (48)
+     - +0.6, 11.8 chip/s
+     - 32.8 chip/s
+     - 0.27 chip
+     - 0.64 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 0 bins
+     - 60 (60)
+     - -0.1, 2.1 chip/s
+     - 4.1 chip/s
+     - 0.17 chip
+     - 0.29 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 1 bin
+     - 60 (60)
+     - -0.2, 1.8 chip/s
+     - 4.5 chip/s
+     - 0.12 chip
+     - 0.25 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 2 bins
+     - 60 (60)
+     - +0.1, 1.0 chip/s
+     - 2.5 chip/s
+     - 0.16 chip
+     - 0.26 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 3 bins
+     - 60 (60)
+     - +0.0, 1.7 chip/s
+     - 4.7 chip/s
+     - 0.16 chip
+     - 0.29 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 4 bins
+     - 60 (60)
+     - -0.2, 4.1 chip/s
+     - 9.3 chip/s
+     - 0.15 chip
+     - 0.33 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 0 bins
+     - 35 (35)
+     - +0.5, 3.3 chip/s
+     - 7.0 chip/s
+     - 0.15 chip
+     - 0.35 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 1 bin
+     - 30 (33)
+     - -0.1, 3.0 chip/s
+     - 6.1 chip/s
+     - 0.14 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 2 bins
+     - 15 (19)
+     - +0.5, 3.5 chip/s
+     - 7.2 chip/s
+     - 0.13 chip
+     - 0.24 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 3 bins
+     - 5 (11)
+     - +9.9, 9.6 chip/s
+     - 19.0 chip/s
+     - 0.22 chip
+     - 0.52 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 4 bins
+     - 0 (4)
+     - none
+     - none
+     - none
+     - none
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 0 bins
+     - 40 (40)
+     - +0.1, 2.0 chip/s
+     - 4.7 chip/s
+     - 0.17 chip
+     - 0.34 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 1 bin
+     - 40 (40)
+     - -0.5, 2.3 chip/s
+     - 4.8 chip/s
+     - 0.14 chip
+     - 0.33 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 2 bins
+     - 40 (40)
+     - -0.5, 2.7 chip/s
+     - 6.3 chip/s
+     - 0.17 chip
+     - 0.30 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 3 bins
+     - 40 (40)
+     - -0.7, 6.2 chip/s
+     - 13.5 chip/s
+     - 0.18 chip
+     - 0.40 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 4 bins
+     - 40 (40)
+     - +0.4, 10.1 chip/s
+     - 18.6 chip/s
+     - 0.23 chip
+     - 0.54 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 0 bins
+     - 40 (40)
+     - +0.5, 2.0 chip/s
+     - 4.1 chip/s
+     - 0.18 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 1 bin
+     - 40 (40)
+     - +0.1, 1.9 chip/s
+     - 4.0 chip/s
+     - 0.13 chip
+     - 0.26 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 2 bins
+     - 40 (40)
+     - -0.2, 1.1 chip/s
+     - 2.6 chip/s
+     - 0.16 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 3 bins
+     - 40 (40)
+     - -0.1, 1.5 chip/s
+     - 4.7 chip/s
+     - 0.16 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 4 bins
+     - 40 (40)
+     - -0.9, 3.9 chip/s
+     - 11.5 chip/s
+     - 0.15 chip
+     - 0.35 chip
+
+Pooled over the start errors, the 99 % bounds are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0
+     - Rate error, 3.08 Mchip/s
+     - Code left, 3.08 Mchip/s
+     - Rate error, 5 Mchip/s
+     - Code left, 5 Mchip/s
+   * - 48.3 dB-Hz
+     - 8.8 chip/s (96 passes)
+     - 0.31 chip
+     - 19 chip/s (85 passes)
+     - 0.52 chip
+   * - 51.3 dB-Hz
+     - 24 chip/s (287)
+     - 0.51 chip
+     - 17 chip/s (200)
+     - 0.44 chip
+   * - 60 dB-Hz
+     - 7.8 chip/s (300)
+     - 0.28 chip
+     - 7.0 chip/s (200)
+     - 0.28 chip
+
+At 48.3 dB-Hz a start error of three or four bins rarely detects at all. The
+largest errors come with a start error of three or four bins (33 chip/s and
+0.64 chip at 51.3 dB-Hz and 3.08 Mchip/s). With 2 of 3 a verify usually passes on the
+detection dwell and two verify dwells, so only one position lies at the rate
+in use, no residual is formed, and the closed rate rests on the coarse drift
+between two peaks smeared over four half-chips. The code loop's proportional
+range without the wide start is 6, 12 and 60 chip/s at these C/N0
+(doc/dll.rst, Wide start at the design point), so the error lies inside it
+only at 60 dB-Hz. With the three wide gears (48 chip/s at 48.3 dB-Hz) it lies
+inside at every C/N0.
 
 Measured results
 ~~~~~~~~~~~~~~~~

@@ -303,9 +303,10 @@ bool handover_model(const Plusargs &args, const CaseFile &cases, HandoverFigures
 
     // The replica is held for the delay, so the truth at the end moves with the frame drift
     const double truth_end = scene.truth() + (end - static_cast<double>(request)) * (rate_in_use - truth_rate);
-    double phase_error = std::fmod(truth_end - static_cast<double>(delay), static_cast<double>(config.code_half_chips));
-    if (phase_error < -0.5 * config.code_half_chips) phase_error += config.code_half_chips;
-    if (phase_error >= 0.5 * config.code_half_chips) phase_error -= config.code_half_chips;
+    const double period = 2.0 * static_cast<double>(code.size());
+    double phase_error = std::fmod(truth_end - static_cast<double>(delay), period);
+    if (phase_error < -0.5 * period) phase_error += period;
+    if (phase_error >= 0.5 * period) phase_error -= period;
     rate_errors.push_back(rate_error);
     phase_errors.push_back(0.5 * phase_error);
     if (verbose)

@@ -233,10 +233,14 @@ int run_handover_rtl(const Plusargs &args, const CaseFile &cases, int argc, char
         if (state == kPnVerify) ++verify_dwells;
       }
       if (state == kPnSearch && bench->detect) {
+        std::printf("trial %d: detection at %u, code delay %+.2f half-chips\n", trial, bench->status_peak_index,
+                    wrap(lead, 2.0 * code.period));
         next_state = kPnVerify;
         change_at = cycle;
       }
       if (state == kPnVerify && bench->verify_fail) {
+        std::printf("trial %d: verify failed after %d dwells, code delay %+.2f half-chips\n", trial, verify_dwells,
+                    wrap(lead, 2.0 * code.period));
         ++verify_fails;
         next_state = kPnSearch;
         change_at = cycle;
