@@ -1028,9 +1028,9 @@ leaves out lower it further (``+extra_loss_db=0.3``)::
    * - N
      - ``thresh_mult`` (1 %)
      - Dwell
-     - Former estimate
+     - Former estimate, model losses
      - Corrected estimate
-     - With 0.3 dB more loss
+     - Corrected, 0.3 dB more loss
      - Model
    * - 15,000
      - 67929
@@ -1059,7 +1059,7 @@ leaves out lower it further (``+extra_loss_db=0.3``)::
      - 1.00
      - 0.99
      - 0.98
-     - see below
+     - 1.000 (0.969 to 1.000), 120 dwells
 
 The model runs at N = 25,000 and 30,000 use the cases
 ``acq_stats_design_point_25000`` and ``_30000`` with ``+model_only +enables=2
@@ -1075,6 +1075,35 @@ in place of 0.45 s. With the engine's own losses N = 25,000 gives about 0.94
 by the corrected estimate, and N = 30,000 (26 bins of 7.23 chip/s,
 ``bin_step`` = 195468734) gives 0.98. The register reset values still hold
 the N = 15,000 column of Settings at the design point.
+
+False alarms at the design-point dwell
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor of one dwell spreads by about 2.6e-3 at N = 15,000 (Threshold
+multiple), so the rate of each dwell moves by about 40 % rms and its mean
+rises. The model was run with noise only at M = 48 and N = 15,000, counted as
+the tests count, from the first dwell after each enable, with the noise level
+alternating by 3 dB between enables and 100 decision dwells per enable. The
+rates at the analytic multiples for 10 %, 3 % and 1 % per dwell (2046 cells)
+come from the peak over the floor of every dwell::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_false_alarm_design_point.txt +model_only \
+        +thresh_mult=67929 +enables=30 +dwells_per_enable=100 +seed=9801 +verbose
+
+FA_ROWS
+
+The model runs above every programmed rate, and most in the first 15 dwells
+after the training dwell, where the floor still carries most of the spread of
+that single dwell. At 3 % the whole interval lies above the +20 % limit, and
+at 10 % it reaches it. The 1 % design-point rate cannot be resolved with this
+many dwells. A larger ``floor_shift`` or a threshold multiple taken from a
+model table at this N (Threshold table) would lower the excess, and neither
+has been run.
+
+On the engine the release list holds ``false_alarm_design_point``, which pools
+eight shares of two enables of 56 dwells at the 10 % multiple (67635), 896
+dwells in all, against ±20 % of 0.1. It takes about 10^10 cycles and has not
+been run. The 1 % rate would need about ten times as many dwells.
 
 Handover model
 ~~~~~~~~~~~~~~
@@ -1333,6 +1362,76 @@ range without the wide start is 6, 12 and 60 chip/s at these C/N0
 (doc/dll.rst, Wide start at the design point), so the error lies inside it
 only at 60 dB-Hz. With the three wide gears (48 chip/s at 48.3 dB-Hz) it lies
 inside at every C/N0.
+
+Handover of the engine
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``handover_*`` tests of acq_stats run the engine with the code generator
+model as its replica source, so the bin offset and every slew act on the
+replica, and a stimulus whose code rate and delay are known. Each trial goes
+from IDLE through a training dwell and search to a verify pass. The closed
+rate of ``acq_dll_handover`` is compared with the code rate of the stimulus,
+and the code left at ``acq_supervisor_verified`` with zero. Each test first
+runs the handover model on the same setting (200 sequences) and requires
+every trial to lie inside the model's 99 % bounds. The dwells are 1,000
+segments with bins of 217 chip/s (a quarter chip per dwell), and 55.2 dB-Hz
+gives the peak the deflection that 48.3 dB-Hz gives at N = 15,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Setting
+     - Engine, closed rate less stimulus
+     - Engine, code left
+     - Model 99 % bounds
+   * - ``handover_3m08``
+     - 3.08 Mchip/s, 55.2 dB-Hz, 1 bin
+     - +74, -56, +246 chip/s
+     - 0.42, 0.96, 1.38 chip
+     - 116 chip/s, 0.30 chip
+   * - ``handover_5m``
+     - 5 Mchip/s, 55.2 dB-Hz, 2 bins
+     - -360, +383, +423 chip/s
+     - 0.26, 0.99, 0.88 chip
+     - 196 chip/s, 0.40 chip
+   * - ``handover_0m5``
+     - 0.5 Mchip/s, 10 ksym/s, 60 dB-Hz, 2 bins
+     - -360, -334 chip/s
+     - 0.07, -0.07 chip
+     - 198 chip/s, 0.47 chip
+   * - ``handover_wrap``
+     - 1023 chips, peak from hypothesis 2 across 0 to 2045, 3 of 3
+     - -434, -434 chip/s
+     - -0.09, -0.09 chip
+     - 74 chip/s, 0.28 chip
+   * - ``handover_long_code``
+     - 5000 chips in three blocks, peak across the edge at 4095, 3 of 3
+     - +434, +434 chip/s
+     - 1.44, 1.44 chip
+     - 62 chip/s, 0.30 chip
+   * - ``handover_failed_dwell``
+     - 4 bins (4 half-chips per dwell), no signal in the second verify dwell
+     - no pass in six detections of either trial
+     - none
+     - 408 chip/s, 0.61 chip, 200 of 200 passed
+   * - ``handover_a1``
+     - 1 of 2, 2 bins
+     - -360, +352 chip/s
+     - 0.03, 0.54 chip
+     - 153 chip/s, 0.57 chip
+
+Every test fails and is listed as a known failure. The closed rate is the rate
+of the detecting bin whenever a verify has fewer than two positions, which
+with the five-hypothesis window happens as soon as the peak moves a
+half-chip or more per dwell, and the residual of whole positions is off by up
+to a half-chip over the span (+246 chip/s in the third ``handover_3m08``
+trial, where the closed rate is that of the bin). With A = 1 the retune that
+the specification applies after the first verify dwell is missing, so the
+bin rate is handed over. At four half-chips per dwell the window loses the
+peak after the dwell without signal, and verify never passes. The slew to the
+latest peak leaves up to 1.44 chip, against 0.30 to 0.61 chip for the slew to
+the predicted position.
 
 Measured results
 ~~~~~~~~~~~~~~~~
