@@ -1354,7 +1354,12 @@ Pooled over the start errors, the 99 % bounds are these.
 
 At 48.3 dB-Hz a start error of three or four bins rarely detects at all. The
 largest errors come with a start error of three or four bins (33 chip/s and
-0.64 chip at 51.3 dB-Hz and 3.08 Mchip/s). With 2 of 3 a verify usually passes on the
+0.64 chip at 51.3 dB-Hz and 3.08 Mchip/s). Four rows were repeated with 200
+sequences each at 3.08 Mchip/s (seeds 8400 to 8403). At 51.3 dB-Hz the 99 %
+bounds are 29.1 chip/s and 0.64 chip with four bins (163 passes) and
+23.5 chip/s and 0.49 chip with three (196). At 48.3 dB-Hz they are 9.4 chip/s
+and 0.33 chip with no bin error (140 passes of 158 detections) and 7.9 chip/s
+and 0.33 chip with one (125 of 150). With 2 of 3 a verify usually passes on the
 detection dwell and two verify dwells, so only one position lies at the rate
 in use, no residual is formed, and the closed rate rests on the coarse drift
 between two peaks smeared over four half-chips. The code loop's proportional
@@ -1782,10 +1787,11 @@ design point), and the two failing runs lose PN lock two hold-in dwells into
 CODE_PULLIN.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
-elaborates it with no latch, loop or undriven net. Not yet run: false-alarm
-statistics at the design-point dwell length (the table uses the formula
-there), and a fast reacquisition at the top level that passes with the
-carrier and code loop sides built.
+elaborates it with no latch, loop or undriven net. False alarms at the
+design-point dwell length are measured on the model only (False alarms at the
+design-point dwell). Not yet run: those false alarms on the engine, and a fast
+reacquisition at the top level that passes with the carrier and code loop
+sides built.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
