@@ -1090,15 +1090,34 @@ come from the peak over the floor of every dwell::
     build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_false_alarm_design_point.txt +model_only \
         +thresh_mult=67929 +enables=30 +dwells_per_enable=100 +seed=9801 +verbose
 
-FA_ROWS
+.. list-table::
+   :header-rows: 1
 
-The model runs above every programmed rate, and most in the first 15 dwells
-after the training dwell, where the floor still carries most of the spread of
-that single dwell. At 3 % the whole interval lies above the +20 % limit, and
-at 10 % it reaches it. The 1 % design-point rate cannot be resolved with this
-many dwells. A larger ``floor_shift`` or a threshold multiple taken from a
-model table at this N (Threshold table) would lower the excess, and neither
-has been run.
+   * - Programmed rate (``thresh_mult``)
+     - Limits
+     - All 2598 dwells
+     - First 15 after training
+   * - 10 % (67635)
+     - 0.080 to 0.120
+     - 266, 0.102 (0.091 to 0.115)
+     - 43 of 390, 0.110 (0.083 to 0.145)
+   * - 3 % (67794)
+     - 0.024 to 0.036
+     - 91, 0.035 (0.029 to 0.043)
+     - 18 of 390, 0.046 (0.029 to 0.072)
+   * - 1 % (67929)
+     - 0.008 to 0.012
+     - 26, 0.010 (0.007 to 0.015)
+     - 6 of 390, 0.015 (0.007 to 0.033)
+
+The run was stopped during its 26th enable, after 2598 decision dwells. Over
+all dwells the rate at the 10 % multiple lies inside ±20 % of the programmed
+rate, and the 1 % design-point rate is on target but not resolved to ±20 % by
+this many dwells. At 3 % the rate is 17 % high and its interval reaches past
+the limit. The first 15 dwells after each training dwell run higher at every
+rate (by about half at 3 % and 1 %), since the floor then still carries much
+of the spread of that single dwell. A larger ``floor_shift`` or a longer
+training would lower this excess, and neither has been run.
 
 On the engine the release list holds ``false_alarm_design_point``, which pools
 eight shares of two enables of 56 dwells at the 10 % multiple (67635), 896
