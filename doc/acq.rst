@@ -1447,8 +1447,8 @@ gives the peak the deflection that 48.3 dB-Hz gives at N = 15,000.
 
 Every test fails and is listed as a known failure. The closed rate is the rate
 of the detecting bin whenever a verify has fewer than two positions, which
-with the five-hypothesis window happens as soon as the peak moves a
-half-chip or more per dwell, and the residual of whole positions is off by up
+with the five-hypothesis window happened in every trial whose peak moved more
+than about one half-chip per dwell, and the residual of whole positions is off by up
 to a half-chip over the span (+246 chip/s in the third ``handover_3m08``
 trial, where the closed rate is that of the bin). With A = 1 the retune that
 the specification applies after the first verify dwell is missing, so the
