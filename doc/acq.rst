@@ -798,20 +798,12 @@ We chose these values as follows.
   of the architecture (0.3 dB Doppler, 1.1 dB straddle, 0.2 dB band-limiting,
   3 dB data transitions) and 0.1 dB of requantization leave -12.8 dB. With
   N = 15,000 (34.6 ms) and the threshold for 1 % false alarms per dwell over
-  the 2046 distinct cells of the code, a Gaussian estimate gives a detection
-  probability per dwell of about 0.97. The double-precision model of the
-  engine gives much less. With 60 kHz of carrier and a quarter bin of code
-  Doppler it detected in 161 of 200 dwells, 0.805 (95 % interval 0.745 to
-  0.854), and in 27 of a further 40 with another seed. With no carrier or
-  code Doppler it detected in 77 of 100 (0.68 to 0.84), so the shortfall is
-  not in the Doppler terms::
-
-      build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt \
-          +model_only +enables=4 +dwells_per_enable=50 +seed=9604
-
-  The model leaves out requantization and front-end band-limiting, so the
-  engine is expected to do slightly worse. We have not found which loss the estimate
-  understates.
+  the 2046 distinct cells of the code, that alone would give a detection
+  probability per dwell of about 0.97. The signal also raises the floor by
+  about 1.45 %, and the straddle changes from dwell to dwell, so the
+  double-precision model detects in only about 0.80 of the dwells at this N
+  (see Detection at the design point, which also gives the dwell length and
+  bin count that restore 0.97).
 - ``thresh_mult`` for both columns is the 1 % entry of the analytic table for
   2046 cells that ``dv/tb/acq_stats`` computes (``+analytic``). That table is
   known to be high for short dwells, so the strong-signal rate at N = 256 is
@@ -1007,6 +999,505 @@ to 0.477)::
 The same command with ``+enables=10 +seed=9402`` gave 224 of 500 (0.448),
 so the two runs together give 0.447 over 1500 dwells (0.421 to 0.472). The
 tests use 0.446.
+
+Detection at the design point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the design point (``acq_stats_design_point``: M = 48, N = 15,000, 48.3
+dB-Hz, 60 kHz of carrier and a quarter bin of code Doppler) the model detects
+in 160 of 200 dwells, 0.800 (0.739 to 0.850). We ran the model twice on the
+same noise, once with the signal and once without it (``+no_signal``), and
+compared the two runs dwell by dwell. A third run kept the signal and left
+out the noise (``+signal_only``), which gives the signal energy of every cell
+directly. Energies below are relative to the noise mean of a cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity (200 decision dwells, seed 9701)
+     - With the signal
+     - Noise only
+   * - floor F before the dwell
+     - +1.446 % (sd 0.020 % over the dwells)
+     - reference
+   * - mean of the cells more than four half-chips from the signal
+     - +1.438 %
+     - reference
+   * - signal energy of the best cell, noiseless run (40 dwells)
+     - 0.0606 (0.047 to 0.073)
+     - 0
+   * - dwells with the largest cell above the threshold
+     - 160 (0.800)
+     - 198 (0.990) with the threshold of the noise-only floor
+
+The shortfall comes from the floor. Every cell away from the peak correlates
+the signal with a code that matches it only by chance. A segment holds about
+seven chips, so this partial correlation is a sum of a few runs of equal
+samples, and it adds about three quarters of the samples per chip times the
+per-sample SNR to every such cell (even shifts leave runs of one chip, odd
+shifts runs of half a chip, less the runs cut by the segment edges and by
+data transitions). At 3.08 Mchip/s and 48.3 dB-Hz this is 1.49 % by that
+count and 1.45 % as measured. The floor and the threshold rise with it, but
+the peak cell, whose code matches, does not. The threshold therefore climbs
+by 1.5 % of the noise mean towards a peak that stands only about 6 % above
+the noise, and the same dwells judged against the noise-only floor detect in
+0.99 of the cases. The same rise is the 1.5 % by which the hold-in floor reads
+high (Settings at the design point). It scales with the samples per chip, so
+it is about 0.6 times as large at 5 Mchip/s.
+
+A smaller part comes from the straddle. The best cell of a dwell holds from
+0.047 to 0.073, depending on where the code offset falls between two
+hypotheses, and a Gaussian estimate with the average straddle loss overstates
+the detection probability of the worst dwells.
+
+The corrected estimate (``+estimate``) raises the threshold by the floor rise,
+correlates neighbouring cells by 0.25, and draws the straddle of each dwell.
+With the straddle of rectangular chips it gives 0.64 at N = 15,000, which is
+low, because the straddled cells of the model hold 0.004 to 0.008 more than a
+triangular correlation gives, for a reason we have not found. With the cell
+energies of the noiseless run (``+cells_from``) it gives 0.78, against 0.80
+from the model. The 0.3 dB of band-limiting and requantization that the model
+leaves out lower it further (``+extra_loss_db=0.3``)::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt +model_only \
+        +enables=1 +dwells_per_enable=40 +seed=9701 +dwell_report +signal_only > signal_only.log
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_design_point.txt \
+        +estimate=15000,20000,25000,30000 +cells_from=signal_only.log
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - ``thresh_mult`` (1 %)
+     - Dwell
+     - Former estimate, model losses
+     - Corrected estimate
+     - Corrected, 0.3 dB more loss
+     - Model
+   * - 15,000
+     - 67929
+     - 34.6 ms
+     - 0.99
+     - 0.78
+     - 0.70
+     - 0.800 (0.739 to 0.850), 200 dwells
+   * - 20,000
+     - 67605
+     - 46.1 ms
+     - 1.00
+     - 0.91
+     - 0.86
+     - not run
+   * - 25,000
+     - 67385
+     - 57.6 ms
+     - 1.00
+     - 0.97
+     - 0.94
+     - 0.975 (0.929 to 0.992), 120 dwells
+   * - 30,000
+     - 67222
+     - 69.1 ms
+     - 1.00
+     - 0.99
+     - 0.98
+     - 1.000 (0.969 to 1.000), 120 dwells
+
+The model runs at N = 25,000 and 30,000 use the cases
+``acq_stats_design_point_25000`` and ``_30000`` with ``+model_only +enables=2
++dwells_per_enable=60`` and seeds 975 and 976. Their code Doppler is a quarter
+of the bin spacing that each dwell length needs.
+
+To reach the detection probability of about 0.97 per dwell that the design
+point was sized for, N must grow to 25,000 segments. The quarter-chip slip per
+dwell then allows 4.34 chip/s of residual, so the bins are 8.68 chip/s apart
+(``bin_step`` = 234562481), and 21 bins cover ±91 chip/s at 3.08 Mchip/s (33
+bins cover ±143 chip/s at 5 Mchip/s). A search over every bin then takes 1.21 s
+in place of 0.45 s. With the engine's own losses N = 25,000 gives about 0.94
+by the corrected estimate, and N = 30,000 (26 bins of 7.23 chip/s,
+``bin_step`` = 195468734) gives 0.98. The register reset values still hold
+the N = 15,000 column of Settings at the design point.
+
+False alarms at the design-point dwell
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor of one dwell spreads by about 2.6e-3 at N = 15,000 (Threshold
+multiple), so the rate of each dwell moves by about 40 % rms and its mean
+rises. The model was run with noise only at M = 48 and N = 15,000, counted as
+the tests count, from the first dwell after each enable, with the noise level
+alternating by 3 dB between enables and 100 decision dwells per enable. The
+rates at the analytic multiples for 10 %, 3 % and 1 % per dwell (2046 cells)
+come from the peak over the floor of every dwell::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_stats_false_alarm_design_point.txt +model_only \
+        +thresh_mult=67929 +enables=30 +dwells_per_enable=100 +seed=9801 +verbose
+
+.. list-table::
+   :header-rows: 1
+
+   * - Programmed rate (``thresh_mult``)
+     - Limits
+     - All 2598 dwells
+     - First 15 after training
+   * - 10 % (67635)
+     - 0.080 to 0.120
+     - 266, 0.102 (0.091 to 0.115)
+     - 43 of 390, 0.110 (0.083 to 0.145)
+   * - 3 % (67794)
+     - 0.024 to 0.036
+     - 91, 0.035 (0.029 to 0.043)
+     - 18 of 390, 0.046 (0.029 to 0.072)
+   * - 1 % (67929)
+     - 0.008 to 0.012
+     - 26, 0.010 (0.007 to 0.015)
+     - 6 of 390, 0.015 (0.007 to 0.033)
+
+The run was stopped during its 26th enable, after 2598 decision dwells. Over
+all dwells the rate at the 10 % multiple lies inside ±20 % of the programmed
+rate, and the 1 % design-point rate is on target but not resolved to ±20 % by
+this many dwells. At 3 % the rate is 17 % high and its interval reaches past
+the limit. The first 15 dwells after each training dwell run higher at every
+rate (by about half at 3 % and 1 %), since the floor then still carries much
+of the spread of that single dwell. A larger ``floor_shift`` or a longer
+training would lower this excess, and neither has been run.
+
+On the engine the release list holds ``false_alarm_design_point``, which pools
+eight shares of two enables of 56 dwells at the 10 % multiple (67635), 896
+dwells in all, against ±20 % of 0.1. It takes about 10^10 cycles and has not
+been run. The 1 % rate would need about ten times as many dwells.
+
+Handover model
+~~~~~~~~~~~~~~
+
+``dv/models/acq_handover`` is a double-precision model of the code-rate
+handover, written from doc/interface.rst (Acquisition handover). It forms the
+fraction, the coarse drift and the retune, the predicted centre of every
+verify dwell with its 25-hypothesis window, the residual over a span of at
+least NM samples and the slew to the predicted position at the slew's end.
+The acq_stats bench runs it with ``+handover_model`` over many verify
+sequences. The signal is built sample by sample as in the detection runs
+(rectangular chips, Bi-phase-L data, 60 kHz of carrier, no requantization),
+with its code rate offset from the detecting bin by the start error plus a
+uniform part of up to half a bin either way. Each dwell correlates the window
+and its two neighbours, and 32 cells away from the signal stand in for the
+cell mean of the floor. A sequence starts with a detection dwell whose
+largest cell near the signal crosses the threshold, so search false alarms
+elsewhere are left out. Decisions come M + 4 samples after the last sample of
+a dwell and two segments pass between dwells.
+
+The errors are the closed rate less the code rate of the stimulus, and the
+code left between the prompt and the received code at the end of the final
+slew. The table is for the design-point case
+``acq_handover_design_point`` (M = 48, N = 15,000, 2 of 3, bins of 14 chip/s)
+with 60 trials per row at 3.08 Mchip/s (seeds 8100 to 8114) and 40 at
+5 Mchip/s (seeds 8200 to 8214), so the 99 % column of a row is close to its
+largest error. A failed verify is one that the model ends without a pass, and it has
+no errors::
+
+    build/acq_stats/Vtb +case=dv/tests/cases/acq_handover_design_point.txt +handover_model \
+        +chip_rate=3.08e6 +cn0_dbhz=51.3 +start_bins=4 +trials=60 +seed=8109
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0, start error
+     - Passed (detected)
+     - Rate error, mean and sd
+     - Rate error, 99 %
+     - Code left, sd
+     - Code left, 99 %
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 0 bins
+     - 41 (48)
+     - -1.0, 3.4 chip/s
+     - 7.4 chip/s
+     - 0.16 chip
+     - 0.31 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 1 bin
+     - 34 (46)
+     - +0.4, 3.5 chip/s
+     - 8.8 chip/s
+     - 0.15 chip
+     - 0.29 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 2 bins
+     - 16 (27)
+     - -1.0, 3.1 chip/s
+     - 5.0 chip/s
+     - 0.18 chip
+     - 0.28 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 3 bins
+     - 5 (8)
+     - +0.3, 4.4 chip/s
+     - 5.9 chip/s
+     - 0.05 chip
+     - 0.07 chip
+   * - 3.08 Mchip/s, 48.3 dB-Hz, 4 bins
+     - 0 (3)
+     - none
+     - none
+     - none
+     - none
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 0 bins
+     - 60 (60)
+     - -0.6, 2.7 chip/s
+     - 4.9 chip/s
+     - 0.19 chip
+     - 0.33 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 1 bin
+     - 60 (60)
+     - -0.1, 2.5 chip/s
+     - 6.1 chip/s
+     - 0.13 chip
+     - 0.27 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 2 bins
+     - 60 (60)
+     - +0.1, 3.7 chip/s
+     - 11.9 chip/s
+     - 0.17 chip
+     - 0.31 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 3 bins
+     - 59 (59)
+     - -0.1, 6.3 chip/s
+     - 14.2 chip/s
+     - 0.18 chip
+     - 0.48 chip
+   * - 3.08 Mchip/s, 51.3 dB-Hz, 4 bins
+     - 48 (48)
+     - +0.6, 11.8 chip/s
+     - 32.8 chip/s
+     - 0.27 chip
+     - 0.64 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 0 bins
+     - 60 (60)
+     - -0.1, 2.1 chip/s
+     - 4.1 chip/s
+     - 0.17 chip
+     - 0.29 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 1 bin
+     - 60 (60)
+     - -0.2, 1.8 chip/s
+     - 4.5 chip/s
+     - 0.12 chip
+     - 0.25 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 2 bins
+     - 60 (60)
+     - +0.1, 1.0 chip/s
+     - 2.5 chip/s
+     - 0.16 chip
+     - 0.26 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 3 bins
+     - 60 (60)
+     - +0.0, 1.7 chip/s
+     - 4.7 chip/s
+     - 0.16 chip
+     - 0.29 chip
+   * - 3.08 Mchip/s, 60.0 dB-Hz, 4 bins
+     - 60 (60)
+     - -0.2, 4.1 chip/s
+     - 9.3 chip/s
+     - 0.15 chip
+     - 0.33 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 0 bins
+     - 35 (35)
+     - +0.5, 3.3 chip/s
+     - 7.0 chip/s
+     - 0.15 chip
+     - 0.35 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 1 bin
+     - 30 (33)
+     - -0.1, 3.0 chip/s
+     - 6.1 chip/s
+     - 0.14 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 2 bins
+     - 15 (19)
+     - +0.5, 3.5 chip/s
+     - 7.2 chip/s
+     - 0.13 chip
+     - 0.24 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 3 bins
+     - 5 (11)
+     - +9.9, 9.6 chip/s
+     - 19.0 chip/s
+     - 0.22 chip
+     - 0.52 chip
+   * - 5.00 Mchip/s, 48.3 dB-Hz, 4 bins
+     - 0 (4)
+     - none
+     - none
+     - none
+     - none
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 0 bins
+     - 40 (40)
+     - +0.1, 2.0 chip/s
+     - 4.7 chip/s
+     - 0.17 chip
+     - 0.34 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 1 bin
+     - 40 (40)
+     - -0.5, 2.3 chip/s
+     - 4.8 chip/s
+     - 0.14 chip
+     - 0.33 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 2 bins
+     - 40 (40)
+     - -0.5, 2.7 chip/s
+     - 6.3 chip/s
+     - 0.17 chip
+     - 0.30 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 3 bins
+     - 40 (40)
+     - -0.7, 6.2 chip/s
+     - 13.5 chip/s
+     - 0.18 chip
+     - 0.40 chip
+   * - 5.00 Mchip/s, 51.3 dB-Hz, 4 bins
+     - 40 (40)
+     - +0.4, 10.1 chip/s
+     - 18.6 chip/s
+     - 0.23 chip
+     - 0.54 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 0 bins
+     - 40 (40)
+     - +0.5, 2.0 chip/s
+     - 4.1 chip/s
+     - 0.18 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 1 bin
+     - 40 (40)
+     - +0.1, 1.9 chip/s
+     - 4.0 chip/s
+     - 0.13 chip
+     - 0.26 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 2 bins
+     - 40 (40)
+     - -0.2, 1.1 chip/s
+     - 2.6 chip/s
+     - 0.16 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 3 bins
+     - 40 (40)
+     - -0.1, 1.5 chip/s
+     - 4.7 chip/s
+     - 0.16 chip
+     - 0.28 chip
+   * - 5.00 Mchip/s, 60.0 dB-Hz, 4 bins
+     - 40 (40)
+     - -0.9, 3.9 chip/s
+     - 11.5 chip/s
+     - 0.15 chip
+     - 0.35 chip
+
+Pooled over the start errors, the 99 % bounds are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0
+     - Rate error, 3.08 Mchip/s
+     - Code left, 3.08 Mchip/s
+     - Rate error, 5 Mchip/s
+     - Code left, 5 Mchip/s
+   * - 48.3 dB-Hz
+     - 8.8 chip/s (96 passes)
+     - 0.31 chip
+     - 19 chip/s (85 passes)
+     - 0.52 chip
+   * - 51.3 dB-Hz
+     - 24 chip/s (287)
+     - 0.51 chip
+     - 17 chip/s (200)
+     - 0.44 chip
+   * - 60 dB-Hz
+     - 7.8 chip/s (300)
+     - 0.28 chip
+     - 7.0 chip/s (200)
+     - 0.28 chip
+
+At 48.3 dB-Hz a start error of three or four bins rarely detects at all. The
+largest errors come with a start error of three or four bins (33 chip/s and
+0.64 chip at 51.3 dB-Hz and 3.08 Mchip/s). Four rows were repeated with 200
+sequences each at 3.08 Mchip/s (seeds 8400 to 8403). At 51.3 dB-Hz the 99 %
+bounds are 29.1 chip/s and 0.64 chip with four bins (163 passes) and
+23.5 chip/s and 0.49 chip with three (196). At 48.3 dB-Hz they are 9.4 chip/s
+and 0.33 chip with no bin error (140 passes of 158 detections) and 7.9 chip/s
+and 0.33 chip with one (125 of 150). With 2 of 3 a verify usually passes on the
+detection dwell and two verify dwells, so only one position lies at the rate
+in use, no residual is formed, and the closed rate rests on the coarse drift
+between two peaks smeared over four half-chips. The code loop's proportional
+range without the wide start is 6, 12 and 60 chip/s at these C/N0
+(doc/dll.rst, Wide start at the design point), so the error lies inside it
+only at 60 dB-Hz. With the three wide gears (48 chip/s at 48.3 dB-Hz) it lies
+inside at every C/N0.
+
+Handover of the engine
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``handover_*`` tests of acq_stats run the engine with the code generator
+model as its replica source, so the bin offset and every slew act on the
+replica, and a stimulus whose code rate and delay are known. Each trial goes
+from IDLE through a training dwell and search to a verify pass. The closed
+rate of ``acq_dll_handover`` is compared with the code rate of the stimulus,
+and the code left at ``acq_supervisor_verified`` with zero. Each test first
+runs the handover model on the same setting (200 sequences) and requires
+every trial to lie inside the model's 99 % bounds. The dwells are 1,000
+segments with bins of 217 chip/s (a quarter chip per dwell), and 55.2 dB-Hz
+gives the peak the deflection that 48.3 dB-Hz gives at N = 15,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Setting
+     - Engine, closed rate less stimulus
+     - Engine, code left
+     - Model 99 % bounds
+   * - ``handover_3m08``
+     - 3.08 Mchip/s, 55.2 dB-Hz, 1 bin
+     - +74, -56, +246 chip/s
+     - 0.42, 0.96, 1.38 chip
+     - 116 chip/s, 0.30 chip
+   * - ``handover_5m``
+     - 5 Mchip/s, 55.2 dB-Hz, 2 bins
+     - -360, +383, +423 chip/s
+     - 0.26, 0.99, 0.88 chip
+     - 196 chip/s, 0.40 chip
+   * - ``handover_0m5``
+     - 0.5 Mchip/s, 10 ksym/s, 60 dB-Hz, 2 bins
+     - -360, -334 chip/s
+     - 0.07, -0.07 chip
+     - 198 chip/s, 0.47 chip
+   * - ``handover_wrap``
+     - 1023 chips, peak from hypothesis 2 across 0 to 2045, 3 of 3
+     - -434, -434 chip/s
+     - -0.09, -0.09 chip
+     - 74 chip/s, 0.28 chip
+   * - ``handover_long_code``
+     - 5000 chips in three blocks, peak across the edge at 4095, 3 of 3
+     - +434, +434 chip/s
+     - 1.44, 1.44 chip
+     - 62 chip/s, 0.30 chip
+   * - ``handover_failed_dwell``
+     - 4 bins (4 half-chips per dwell), no signal in the second verify dwell
+     - no pass in six detections of either trial
+     - none
+     - 408 chip/s, 0.61 chip, 200 of 200 passed
+   * - ``handover_a1``
+     - 1 of 2, 2 bins
+     - -360, +352 chip/s
+     - 0.03, 0.54 chip
+     - 153 chip/s, 0.57 chip
+
+Every test fails and is listed as a known failure. The closed rate is the rate
+of the detecting bin whenever a verify has fewer than two positions, which
+with the five-hypothesis window happened in every trial whose peak moved more
+than about one half-chip per dwell, and the residual of whole positions is off by up
+to a half-chip over the span (+246 chip/s in the third ``handover_3m08``
+trial, where the closed rate is that of the bin). With A = 1 the retune that
+the specification applies after the first verify dwell is missing, so the
+bin rate is handed over. At four half-chips per dwell the window loses the
+peak after the dwell without signal, and verify never passes. The slew to the
+latest peak leaves up to 1.44 chip, against 0.30 to 0.61 chip for the slew to
+the predicted position.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -1368,10 +1859,11 @@ design point), and the two failing runs lose PN lock two hold-in dwells into
 CODE_PULLIN.
 
 Lint with Verilator ``-Wall`` and slang is clean for the unit, and Yosys
-elaborates it with no latch, loop or undriven net. Not yet run: false-alarm
-statistics at the design-point dwell length (the table uses the formula
-there), and a fast reacquisition at the top level that passes with the
-carrier and code loop sides built.
+elaborates it with no latch, loop or undriven net. False alarms at the
+design-point dwell length are measured on the model only (False alarms at the
+design-point dwell). Not yet run: those false alarms on the engine, and a fast
+reacquisition at the top level that passes with the carrier and code loop
+sides built.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
