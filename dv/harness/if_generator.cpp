@@ -130,6 +130,12 @@ void IfGenerator::set_cn0(double cn0_dbhz) {
   amplitude_ = carrier_amplitude(cn0_dbhz, config_.noise_rms, config_.sample_rate);
 }
 
+void IfGenerator::step_code(double chips) {
+  const double period = static_cast<double>(code_.size());
+  code_chips_ = std::fmod(code_chips_ + chips, period);
+  if (code_chips_ < 0.0) code_chips_ += period;
+}
+
 double IfGenerator::input_rms() const {
   const double signal_power = config_.signal ? 0.5 * amplitude_ * amplitude_ : 0.0;
   const double noise_power = config_.noise ? noise_sigma_ * noise_sigma_ : 0.0;

@@ -97,6 +97,11 @@ class IfGenerator {
   void set_cn0(double cn0_dbhz);
   void set_signal(bool on) { config_.signal = on; }
 
+  // Run-time steps from the next sample on, for antenna and relay switches
+  void step_phase(double radians) { phase_offset_ += radians; }
+  void step_code(double chips);
+  double code_position() const { return code_chips_; }
+
   // Called with each ADC sample as it is made, for a model on the same samples
   void set_observer(void (*observer)(int, void*), void* context) {
     observer_ = observer;
