@@ -162,6 +162,7 @@ bool ChainDriver::wait_for_state(unsigned target, uint64_t budget) {
                   bench_.cycle() / setup_.signal.sample_rate * 1e3, state_name(now));
       std::fflush(stdout);
       last_state_ = now;
+      changes_.emplace_back(bench_.cycle(), now);
       if (verbose_) print_status();
     }
     if (now == target) return true;

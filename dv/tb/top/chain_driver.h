@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <map>
+#include <utility>
 #include <vector>
 
 #include "symbols.h"
@@ -34,6 +35,9 @@ class ChainDriver {
   unsigned state();
   // Polls RX_STATE until it reads target; logs every state change
   bool wait_for_state(unsigned target, uint64_t budget);
+
+  // Every state change seen by wait_for_state, as the cycle of the read and the new state
+  const std::vector<std::pair<uint64_t, unsigned>>& state_changes() const { return changes_; }
 
   // Runs until count more beats have been taken, polling the state
   bool collect(size_t count, uint64_t budget, bool require_data_valid = true);
@@ -75,6 +79,7 @@ class ChainDriver {
   const TestSetup& setup_;
   uint32_t control_ = 0;
   unsigned last_state_ = 0xff;
+  std::vector<std::pair<uint64_t, unsigned>> changes_;
   std::vector<uint8_t> decisions_;
   std::vector<int> soft_values_;
   std::vector<uint64_t> sent_at_beat_;

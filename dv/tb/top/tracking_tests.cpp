@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <string>
 
 #include "chain_driver.h"
 #include "expect.h"
@@ -125,6 +126,30 @@ Alignment align_noisy(const std::vector<uint8_t>& received, size_t first, size_t
 Alignment align_near(ChainDriver& chain, TopBench& bench, size_t first, size_t window,
                      int64_t low, int64_t high) {
   return align_noisy(chain.decisions(), first, window, bench.generator().symbols(), low, high);
+}
+
+// First entry into each state after the enable, and the number of entries
+void report_state_times(const ChainDriver& chain, TopBench& bench, uint64_t enable_cycle) {
+  const double rate = bench.generator().config().sample_rate;
+  std::string text;
+  for (unsigned state = APD_STATE_AGC_SETTLE; state <= APD_STATE_DATA_VALID; ++state) {
+    double first = -1.0;
+    unsigned entries = 0;
+    for (const auto& change : chain.state_changes()) {
+      if (change.second != state || change.first < enable_cycle) continue;
+      if (first < 0.0) first = (change.first - enable_cycle) / rate * 1e3;
+      ++entries;
+    }
+    char item[64];
+    if (first < 0.0) {
+      std::snprintf(item, sizeof item, " %s never,", state_name(state));
+    } else {
+      std::snprintf(item, sizeof item, " %s %.1f ms (%u),", state_name(state), first, entries);
+    }
+    text += item;
+  }
+  text.pop_back();
+  Report::get().note("first entry after the enable (entries):%s", text.c_str());
 }
 
 void check_stream_protocol(TopBench& bench) {
@@ -661,6 +686,7 @@ void test_design_point(VerilatedContext* context, const TestSetup& setup) {
 
   // ENABLE ONLY
   chain.enable(true);
+  const uint64_t enable_cycle = bench.cycle();
   const uint64_t progress_cycles = static_cast<uint64_t>(0.01 * setup.signal.sample_rate);
   bool reached = false;
   while (!reached && bench.cycle() + progress_cycles < setup.max_cycles) {
@@ -677,6 +703,7 @@ void test_design_point(VerilatedContext* context, const TestSetup& setup) {
   }
   Report::get().note("DATA_VALID reached after %.3f ms with only CTRL.ENABLE written",
                      milliseconds(bench));
+  report_state_times(chain, bench, enable_cycle);
   chain.print_status();
 
   const double symbol_cycles = setup.signal.sample_rate / setup.signal.symbol_rate;
