@@ -2,6 +2,8 @@
 
 #include <cstdio>
 
+#include "profiles.h"
+
 namespace apd {
 
 namespace {
@@ -39,6 +41,11 @@ bool load_link_setup(const Plusargs& args, const std::string& cases, uint64_t se
   }
   if (!setup.signal.load(signal, error)) return false;
 
+  setup.profile = args.text("profile", "strong_signal");
+  if (!settings_profile(setup.profile)) {
+    error = "unknown settings profile '" + setup.profile + "'";
+    return false;
+  }
   setup.registers.load(cases + "/" + args.text("registers", "design_point_60dbhz") + ".txt");
   if (!setup.registers.ok()) {
     error = "register case file " + setup.registers.path() + " not found";

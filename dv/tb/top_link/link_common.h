@@ -111,5 +111,8 @@ void test_reacquisition(VerilatedContext* context, const TestSetup& setup);
 void test_telemetry_level(VerilatedContext* context, const TestSetup& setup);
 void test_irq_races(VerilatedContext* context, const TestSetup& setup);
 void test_adc_in_reset(VerilatedContext* context, const TestSetup& setup);
+void test_fade_reacq(VerilatedContext* context, const TestSetup& setup);
+void test_antenna_switch(VerilatedContext* context, const TestSetup& setup);
+void test_relay_switch(VerilatedContext* context, const TestSetup& setup);
 
 }  // namespace apd

@@ -62,6 +62,12 @@ int main(int argc, char** argv) {
       apd::test_port_resets(context.get(), setup, false);
     } else if (test == "reset_soft_ports") {
       apd::test_port_resets(context.get(), setup, true);
+    } else if (test == "fade_reacq") {
+      apd::test_fade_reacq(context.get(), setup);
+    } else if (test == "antenna_switch") {
+      apd::test_antenna_switch(context.get(), setup);
+    } else if (test == "relay_switch") {
+      apd::test_relay_switch(context.get(), setup);
     } else {
       report.fail("unknown test '%s'", test.c_str());
     }
