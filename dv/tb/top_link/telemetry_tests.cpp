@@ -194,6 +194,12 @@ double jitter_limit_degrees(double cn0_dbhz) {
 
 double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
 
+// Upper quantile of the chi-square distribution with k degrees of freedom (Wilson-Hilferty)
+double chi_square_upper(double k, double z) {
+  const double term = 2.0 / (9.0 * k);
+  return k * std::pow(1.0 - term + z * std::sqrt(term), 3.0);
+}
+
 }  // namespace
 
 void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
@@ -316,11 +322,17 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
                                                     (n - 1.0)));
   const double margin = kConfidenceSigmas * stated_spread / std::sqrt(n);
 
-  // The estimate reads low by E[cos 2φ] of the carrier jitter and by the losses ahead of the
-  // arms. We allow the jitter at the requirement's limit and the 0.3 dB implementation loss.
+  // The stated bias limit holds the mean of the estimates within mean_limit_db of the stimulus.
+  // Without it, the estimate may read low by E[cos 2φ] of the carrier jitter at the requirement's
+  // limit and by the 0.3 dB implementation loss.
   const double jitter = jitter_limit_degrees(level) * M_PI / 180.0;
   const double jitter_db = true_esn0 - esn0_of_metric(true_m * std::exp(-jitter * jitter / 2.0));
-  const double allowed_low = jitter_db + kImplementationLossDb + margin;
+  const double mean_limit = link_number("mean_limit_db", 0.0);
+  const double allowed_high = mean_limit > 0.0 ? mean_limit : margin;
+  const double allowed_low =
+      mean_limit > 0.0 ? mean_limit : jitter_db + kImplementationLossDb + margin;
+  const double spread_limit =
+      stated_spread * std::sqrt(chi_square_upper(n - 1.0, kConfidenceSigmas) / (n - 1.0));
   const double esn0_error = esn0_mean - true_esn0;
   const double cn0_error = cn0_sum / n - level;
   const double doppler_mean = doppler_sum / n;
@@ -328,9 +340,10 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
       std::sqrt(std::max(0.0, doppler_square / n - doppler_mean * doppler_mean));
   Report::get().note("telemetry at %.1f dB-Hz over %zu estimates of %u half-symbols (%u not "
                      "valid): Es/N0 error %+.3f dB, C/N0 error %+.3f dB (allowed -%.2f to +%.2f), "
-                     "Es/N0 spread %.3f dB (stated %.3f)",
+                     "Es/N0 spread %.3f dB (stated %.3f, at most %.3f over %zu estimates)",
                      level, samples.size(), verify_len, invalid, esn0_error, cn0_error,
-                     allowed_low, margin, spread, stated_spread);
+                     allowed_low, allowed_high, spread, stated_spread, spread_limit,
+                     samples.size());
   Report::get().note("Doppler error %+.2f Hz (rms spread %.2f Hz), code phase error %+.2f "
                      "half-chips", doppler_mean, doppler_spread, phase_sum / n);
   CHECK(invalid <= count / 8, "%u of %u estimates not valid at %.1f dB-Hz", invalid, count, level);
@@ -338,10 +351,14 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
   CHECK(doppler_wrong == 0, "%u estimates disagree with the Doppler word", doppler_wrong);
   CHECK(phase_wrong == 0, "%u code phase estimates more than %.1f half-chips off", phase_wrong,
         kPhaseToleranceHalfChips);
-  CHECK(esn0_error <= margin && esn0_error >= -allowed_low, "mean Es/N0 %+.3f dB off the stimulus",
-        esn0_error);
-  CHECK(cn0_error <= margin + kArithmeticDb && cn0_error >= -allowed_low - kArithmeticDb,
+  CHECK(esn0_error <= allowed_high && esn0_error >= -allowed_low,
+        "mean Es/N0 %+.3f dB off the stimulus", esn0_error);
+  CHECK(cn0_error <= allowed_high + kArithmeticDb && cn0_error >= -allowed_low - kArithmeticDb,
         "mean C/N0 %+.3f dB off the stimulus", cn0_error);
+  if (link_number("spread_check", 0) != 0) {
+    CHECK(spread <= spread_limit, "Es/N0 spread of one estimate %.3f dB, stated %.3f dB",
+          spread, stated_spread);
+  }
   CHECK(std::fabs(doppler_mean) <= kConfidenceSigmas * doppler_spread / std::sqrt(n) + kArithmeticHz,
         "mean Doppler %+.2f Hz off the stimulus", doppler_mean);
 }
