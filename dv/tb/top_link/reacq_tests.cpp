@@ -208,6 +208,32 @@ void check_fast_pass(const std::vector<Probe>& probes, size_t fade_index, size_t
   CHECK(far_from_stored == 0, "mean Doppler word more than %.0f Hz from the stored value in %u "
         "windows of the fast pass", kPullInLimitHz, far_from_stored);
 
+  // COAST RATE AGAINST THE STIMULUS
+  // The fast verify searches reacq_window half-chips either side of the coasting replica, so the
+  // rate error times the time from the loss of the signal to the end of the fast PN_VERIFY must
+  // stay inside half of that window.
+  if (have_coast && link_number("coast_check", 0) != 0) {
+    size_t last_verify = dropout_index;
+    for (size_t index = dropout_index; index < probes.size(); ++index) {
+      if (probes[index].state == APD_STATE_PN_VERIFY) last_verify = index;
+      if (probes[index].state >= APD_STATE_CARRIER_TRACK) break;
+    }
+    const double fade_time = probes[fade_index].cycle / signal.sample_rate;
+    const double true_rate = signal.chip_rate *
+                             (signal.doppler + signal.doppler_rate * fade_time) / signal.rf_frequency;
+    const double span = (probes[last_verify].cycle - probes[fade_index].cycle) / signal.sample_rate;
+    const double window_chips =
+        APD_GET(APD_SUP_REACQ_RESET, APD_SUP_REACQ_REACQ_WINDOW) / kHalfChipsPerChip;
+    const double allowed = 0.5 * window_chips / span;
+    const double error = chips_per_second(coast_rate) - true_rate;
+    Report::get().note("coast rate %.3f chip/s, code Doppler of the stimulus at the fade %.3f "
+                       "chip/s, error %+.3f chip/s, allowed %.3f chip/s over %.1f ms from the fade "
+                       "to the end of the fast verify",
+                       chips_per_second(coast_rate), true_rate, error, allowed, span * 1e3);
+    CHECK(std::fabs(error) <= allowed, "coast rate %.3f chip/s is %+.3f chip/s off the stimulus, "
+          "%.3f allowed", chips_per_second(coast_rate), error, allowed);
+  }
+
   // CODE RATE
   if (have_coast) {
     Report::get().note("code rate at the last locked probe %.2f chip/s, while coasting %.2f "
@@ -329,6 +355,32 @@ void test_reacquisition(VerilatedContext* context, const TestSetup& setup) {
   Report::get().note("DATA_VALID reached after %.3f ms", link.now_ms());
   if (!chain.collect_checked(200, collect_budget, "before the fades")) return;
   chain.check_symbols(0, chain.decisions().size(), "before the fades");
+
+  // LONG AIDED TRACK
+  const double track_ms = link_number("track_ms", 0.0);
+  if (track_ms > 0.0) {
+    const uint64_t stop = bench.cycle() + link.cycles(track_ms);
+    const uint64_t report_every = link.cycles(1000.0);
+    uint64_t next_report = bench.cycle() + report_every;
+    while (bench.cycle() < stop) {
+      const uint64_t chunk = std::min<uint64_t>(stop - bench.cycle(), report_every);
+      if (!CHECK(link.hold(chunk, APD_STATE_DATA_VALID, APD_STATE_DATA_VALID, 16384),
+                 "DATA_VALID lost at %.1f ms of the long track", link.now_ms())) {
+        chain.print_status();
+        return;
+      }
+      if (bench.cycle() >= next_report) {
+        const Probe probe = link.probe();
+        Report::get().note("%.0f ms: Doppler word %.1f Hz, code rate %.2f chip/s, stimulus %.2f "
+                           "chip/s", link.now_ms(), probe.doppler * kWordHz,
+                           chips_per_second(probe.rate),
+                           setup.signal.chip_rate * bench.generator().doppler_now() /
+                               setup.signal.rf_frequency);
+        next_report += report_every;
+      }
+      chain.forget_beats();
+    }
+  }
 
   // TRACKING LEVEL
   if (setup.measure_cn0 > 0.0) {
