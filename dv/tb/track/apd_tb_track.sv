@@ -40,7 +40,11 @@ module apd_tb_track
     output logic                               timing_settled,
     output logic                               timing_no_transition,
     output logic                               symbol_lock,
-    output logic                               symbol_resolved
+    output logic                               symbol_resolved,
+    // DESPREAD PROMPT
+    output logic                               prompt_valid,
+    output logic signed  [    PromptWidth-1:0] prompt_re,
+    output logic signed  [    PromptWidth-1:0] prompt_im
 );
 
   bb_t                                   frontend_chain_bb;
@@ -151,5 +155,8 @@ module apd_tb_track
   assign hsym_second             = symsync_chain_hsym.second;
   assign symbol_valid            = symsync_hostif_symbol.valid;
   assign symbol_value            = symsync_hostif_symbol.value;
+  assign prompt_valid            = carrier_chain_prompt.valid;
+  assign prompt_re               = carrier_chain_prompt.value.re;
+  assign prompt_im               = carrier_chain_prompt.value.im;
 
 endmodule

@@ -18,6 +18,7 @@
 #include "apd_regs.h"
 #include "check.h"
 #include "frontend_model.h"
+#include "holdin_monitor.h"
 #include "if_generator.h"
 #include "options.h"
 #include "pn_code.h"
@@ -618,6 +619,7 @@ class Source {
   unsigned vga() const { return front_end_ ? front_end_->vga() : 0; }
 
   double chip_rate() const { return chip_rate_; }
+  const std::vector<uint8_t> &code() const { return code_; }
   double chip_power() const { return index_ ? chip_power_ / static_cast<double>(index_) : 1.0; }
   double rtl_cycles() const { return rtl_cycles_; }
   double code_position() const { return code_position_; }
@@ -680,7 +682,10 @@ int main(int argc, char **argv) {
   context->commandArgs(argc, argv);
   apd::Plusargs args(argc, argv);
   apd::Report &report = apd::Report::get();
-  const Scenario s = read_scenario(args);
+  Scenario s = read_scenario(args);
+  if (args.has("handover") && !apd::handover_start(args, s.bin_error, s.code_start)) {
+    return report.finish();
+  }
   const uint64_t seed = static_cast<uint64_t>(args.integer("seed", 1));
 
   // SETTINGS
@@ -708,6 +713,10 @@ int main(int argc, char **argv) {
     report.note("bit-true front end from the ADC, VGA word %u after the preroll", source.vga());
   }
   apd::RxFloat model(model_settings);
+  std::unique_ptr<apd::HoldinMonitor> holdin;
+  if (args.has("holdin")) {
+    holdin = std::make_unique<apd::HoldinMonitor>(apd::holdin_settings(args), source.code());
+  }
   const double half_symbol = 1.0 / (2.0 * source.symbol_rate());
   const double bin_chips = source.chip_rate() * s.offset_hz / s.rf_hz + s.bin_error;
   top->bin = static_cast<int64_t>(std::llround(2.0 * bin_chips / kSampleRate * std::ldexp(1.0, 48))) &
@@ -795,6 +804,7 @@ int main(int argc, char **argv) {
     const double code_position_before = source.code_position();
     const Source::Sample sample = source.next(doppler, model.doppler());
     model.add(sample.model_prompt, sample.ends_half_symbol);
+    if (holdin) holdin->baseband(sample.re, sample.im, code_position_before);
 
     for (int slot_cycle = 0; slot_cycle < kSlot; ++slot_cycle) {
       top->bb_valid = slot_cycle == 0;
@@ -812,6 +822,9 @@ int main(int argc, char **argv) {
       ++cycle;
 
       if (top->hsym_valid && state == kCodePullin) ++pullin_hsyms;
+      if (holdin && top->prompt_valid) {
+        holdin->prompt(static_cast<int16_t>(top->prompt_re), static_cast<int16_t>(top->prompt_im), now);
+      }
       if (top->code_valid) {
         double error = 0.5 * top->code_phase + 0.25 - code_position_before;
         error -= source.code_period() * std::round(error / source.code_period());
@@ -951,6 +964,7 @@ int main(int argc, char **argv) {
   }
 
   // CHECKS
+  if (holdin) holdin->report_and_check(static_cast<double>(cycle) / kClock);
   if (s.name == "jitter" || s.name == "pullin") {
     CHECK(settled_time >= 0.0, "carrier tracking settled");
     CHECK(rtl_jitter.count > 0, "jitter measured over %.3f s", rtl_jitter.count / kSampleRate);
