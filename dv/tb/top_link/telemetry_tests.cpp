@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "expect.h"
@@ -22,7 +23,28 @@ constexpr unsigned kTickSyncCycles = 3;
 constexpr double kReplicaAgeCycles = 130.0;
 constexpr double kPhaseToleranceHalfChips = 2.0;
 
+constexpr double kCorrectionMaxDb = 0.53;  // largest entry of the Es/N0 bias table
+
 double q88(uint32_t field) { return static_cast<int16_t>(field & 0xffffu) / 256.0; }
+
+// Es/N0 and C/N0 against the raw ratio of the lock metric. With +esn0_table the bias correction
+// may add up to its largest entry, and C/N0 must still be Es/N0 plus 10 log10(Rs).
+bool ratio_matches(double m, double symbol_rate, double esn0, double cn0) {
+  const double raw = 10.0 * std::log10(2.0 * m / (1.0 - m));
+  const double slack = kArithmeticDb + 1.0 / 256.0;
+  const double rate_db = 10.0 * std::log10(symbol_rate);
+  if (std::fabs(cn0 - esn0 - rate_db) > 2.0 * slack) return false;
+  if (link_number("esn0_table", 0) == 0) return std::fabs(esn0 - raw) <= slack;
+  return esn0 - raw >= -slack && esn0 - raw <= kCorrectionMaxDb + slack;
+}
+
+// TLM_DOPPLER follows the Doppler word, or with +doppler_average the averaged word, which no
+// register shows
+bool doppler_matches(double telemetry_hz, double word_hz, double early_word_hz) {
+  if (link_number("doppler_average", 0) != 0) return true;
+  return std::fabs(telemetry_hz - word_hz) <= kArithmeticHz ||
+         std::fabs(telemetry_hz - early_word_hz) <= kArithmeticHz;
+}
 
 struct Sample {
   double cn0, esn0, doppler, doppler_word_hz, metric;
@@ -121,14 +143,15 @@ void test_telemetry(VerilatedContext* context, const TestSetup& setup) {
     if (m > 0.0 && m < 1.0) {
       const double esn0 = 10.0 * std::log10(2.0 * m / (1.0 - m));
       const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
-      const double slack = kArithmeticDb + 1.0 / 256.0;
-      if (std::fabs(sample.esn0 - esn0) > slack || std::fabs(sample.cn0 - cn0) > slack) {
+      if (!ratio_matches(m, symbol_rate, sample.esn0, sample.cn0)) {
         ++ratio_wrong;
         std::printf("snapshot %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
                     index, m, esn0, cn0, sample.esn0, sample.cn0);
       }
     }
-    if (std::fabs(sample.doppler - sample.doppler_word_hz) > kArithmeticHz) ++doppler_wrong;
+    if (!doppler_matches(sample.doppler, sample.doppler_word_hz, sample.doppler_word_hz)) {
+      ++doppler_wrong;
+    }
     if (std::fabs(error) > kPhaseToleranceHalfChips) ++phase_wrong;
     std::printf("snapshot %u: C/N0 %.3f Es/N0 %.3f (m %.4f) Doppler %.2f Hz (word %.2f, true "
                 "%.2f) phase error %.2f half-chips\n",
@@ -194,6 +217,23 @@ double jitter_limit_degrees(double cn0_dbhz) {
 
 double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
 
+// Carrier recovery back on its design-point settings (the register reset values), for which the
+// bias of the estimate is specified. Every carrier field is a run-time one.
+bool apply_carrier_reset(Link& link) {
+  TopBench& bench = link.bench();
+  size_t count = 0;
+  for (const ConfigRegister& reg : config_registers()) {
+    if (std::string(reg.name).compare(0, 3, "CR_") != 0) continue;
+    if (!CHECK(reg.structural == 0, "%s has structural fields", reg.name)) return false;
+    bench.write(reg.address, reg.reset);
+    ++count;
+  }
+  const bool accepted = link.apply();
+  Report::get().note("carrier recovery set to its %zu reset registers at %.3f ms", count,
+                     link.now_ms());
+  return CHECK(accepted, "apply of the carrier reset values refused");
+}
+
 // Upper quantile of the chi-square distribution with k degrees of freedom (Wilson-Hilferty)
 double chi_square_upper(double k, double z) {
   const double term = 2.0 / (9.0 * k);
@@ -219,6 +259,7 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
   // LOCK AT 60 DB-HZ, THEN THE LEVEL UNDER TEST
   if (!link.bring_up(link.cycles(40.0))) return;
   if (!chain.apply_runtime(setup.track_registers)) return;
+  if (link_number("carrier_reset", 0) != 0 && !apply_carrier_reset(link)) return;
   bench.generator().set_cn0(level);
   bench.run(link.cycles(link_number("settle_ms", 10.0)));
   const uint64_t track_stop = bench.cycle() + link.cycles(40.0);
@@ -275,15 +316,13 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
     if (sample.valid && m > 0.0 && m < 1.0) {
       const double esn0 = esn0_of_metric(m);
       const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
-      const double slack = kArithmeticDb + 1.0 / 256.0;
-      if (std::fabs(sample.esn0 - esn0) > slack || std::fabs(sample.cn0 - cn0) > slack) {
+      if (!ratio_matches(m, symbol_rate, sample.esn0, sample.cn0)) {
         ++ratio_wrong;
         std::printf("estimate %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
                     index, m, esn0, cn0, sample.esn0, sample.cn0);
       }
     }
-    if (std::fabs(sample.doppler - sample.doppler_word_hz) > kArithmeticHz &&
-        std::fabs(sample.doppler - early_word * kDopplerLsb) > kArithmeticHz) {
+    if (!doppler_matches(sample.doppler, sample.doppler_word_hz, early_word * kDopplerLsb)) {
       ++doppler_wrong;
     }
     if (std::fabs(sample.phase_error) > kPhaseToleranceHalfChips) ++phase_wrong;
@@ -361,6 +400,19 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
   }
   CHECK(std::fabs(doppler_mean) <= kConfidenceSigmas * doppler_spread / std::sqrt(n) + kArithmeticHz,
         "mean Doppler %+.2f Hz off the stimulus", doppler_mean);
+  if (link_number("doppler_average", 0) != 0) {
+    double word_square = 0.0;
+    for (const Sample& sample : samples) {
+      const double error = sample.doppler_word_hz - sample.true_doppler;
+      word_square += error * error;
+    }
+    const double word_rms = std::sqrt(word_square / n);
+    const double average_rms = std::sqrt(doppler_square / n);
+    Report::get().note("Doppler rms about the stimulus: telemetry %.2f Hz, Doppler word %.2f Hz",
+                       average_rms, word_rms);
+    CHECK(average_rms < word_rms, "averaged Doppler (%.2f Hz rms) no steadier than the word "
+          "(%.2f Hz rms)", average_rms, word_rms);
+  }
 }
 
 }  // namespace apd
