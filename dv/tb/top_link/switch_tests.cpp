@@ -287,7 +287,8 @@ void test_antenna_switch(VerilatedContext* context, const TestSetup& setup) {
       for (size_t index = gains.size() - kGainMean; index < gains.size(); ++index) {
         mean += gains[index] / kGainMean;
       }
-      const bool inside = std::fabs(mean / expected - 1.0) <= tolerance;
+      // The Costas slope goes with the square of gain times amplitude
+      const bool inside = std::fabs((mean / expected) * (mean / expected) - 1.0) <= tolerance;
       ever_inside |= inside;
       if (!inside) last_outside = milliseconds_between(link, back, bench.cycle());
     }
@@ -297,15 +298,17 @@ void test_antenna_switch(VerilatedContext* context, const TestSetup& setup) {
   for (size_t index = 0; index < gains.size(); index += 8) {
     char text[32];
     std::snprintf(text, sizeof text, " %.1f:%.3f", milliseconds_between(link, back, times[index]),
-                  gains[index] / expected);
+                  (gains[index] / expected) * (gains[index] / expected));
     trace += text;
   }
-  Report::get().note("arm gain over the expected value, ms after the switch:%s", trace.c_str());
+  Report::get().note("loop gain over its value before the switch, ms after the switch:%s",
+                     trace.c_str());
   Report::get().note("loop gain within %.0f %% from %.2f ms after the switch (limit %.1f ms)",
                      100.0 * tolerance, last_outside, recovery_limit_ms);
   CHECK(ever_inside && last_outside <= recovery_limit_ms,
-        "arm gain not within %.0f %% of %.4f by %.1f ms after the switch (last outside at %.2f "
-        "ms)", 100.0 * tolerance, expected / 4096.0, recovery_limit_ms, last_outside);
+        "loop gain not within %.0f %% of its value before the switch by %.1f ms (arm gain %.4f "
+        "expected, last outside at %.2f ms)", 100.0 * tolerance, recovery_limit_ms,
+        expected / 4096.0, last_outside);
 
   // STATE AND SYMBOLS
   const bool reached = link.run_until(APD_STATE_DATA_VALID, link.cycles(link_number("recovery_ms",
