@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -172,7 +173,15 @@ void test_fade_reacq(VerilatedContext* context, const TestSetup& setup) {
   if (!CHECK(fade_ms > 0.0, "fade run needs +fade_ms")) return;
   Recovery passes[2];
   for (int fast = 0; fast < 2; ++fast) {
-    TopBench bench(context, setup.signal, make_code(setup.code), setup.seed);
+    // A model can only join a context at time zero, so the second pass gets its own context
+    // with the same random initial state.
+    std::unique_ptr<VerilatedContext> own;
+    if (fast) {
+      own = std::make_unique<VerilatedContext>();
+      own->randReset(context->randReset());
+      own->randSeed(context->randSeed());
+    }
+    TopBench bench(fast ? own.get() : context, setup.signal, make_code(setup.code), setup.seed);
     SpeedGuard speed(bench);
     bench.watchdog().arm(setup.max_cycles);
     ChainDriver chain(bench, setup);
