@@ -223,6 +223,10 @@ void test_fade_reacq(VerilatedContext* context, const TestSetup& setup) {
   CHECK(fast.recovered, "the fast pass did not reach DATA_VALID after the fade");
   CHECK(fast.first_below == APD_STATE_PN_VERIFY || fast.first_below == APD_STATE_CARRIER_SWEEP,
         "fast reacquisition entered %s first", state_name(fast.first_below));
+
+  // Every fade here is shorter than the longest dropout for which a fast pass is tried, within
+  // which the coasting replica must stay inside the verify window, so the pass must not fall back.
+  CHECK(!fast.searched, "the fast pass fell back to PN_SEARCH (states%s)", fast.path.c_str());
   if (full.recovered && fast.recovered) {
     Report::get().note("fade of %.1f ms at %.1f dB-Hz: DATA_VALID after the fade, fast %.3f ms, "
                        "full %.3f ms", fade_ms, level, fast.recovery_ms, full.recovery_ms);
