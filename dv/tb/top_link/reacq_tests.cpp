@@ -221,7 +221,12 @@ void check_fast_pass(const std::vector<Probe>& probes, size_t fade_index, size_t
     const double fade_time = probes[fade_index].cycle / signal.sample_rate;
     const double true_rate = signal.chip_rate *
                              (signal.doppler + signal.doppler_rate * fade_time) / signal.rf_frequency;
-    const double span = (probes[last_verify].cycle - probes[fade_index].cycle) / signal.sample_rate;
+    // A fast pass may start up to timeout_reacq after the last locked half-symbol, so the span
+    // is at least that age.
+    const double longest_age =
+        APD_GET(APD_SUP_REACQ_RESET, APD_SUP_REACQ_TIMEOUT_REACQ) * 65536.0 / signal.sample_rate;
+    const double span = std::max(
+        longest_age, (probes[last_verify].cycle - probes[fade_index].cycle) / signal.sample_rate);
     const double window_chips =
         APD_GET(APD_SUP_REACQ_RESET, APD_SUP_REACQ_REACQ_WINDOW) / kHalfChipsPerChip;
     const double allowed = 0.5 * window_chips / span;
