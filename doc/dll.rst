@@ -18,7 +18,7 @@ Module              Contents
 ``apd_dll``         mode decode, configuration, status, update timing
 ``apd_dll_corr``    early and late correlators, 48-sample cut, powers
 ``apd_dll_disc``    normalizing shift-subtract divider
-``apd_dll_filter``  loop filter, gears, aiding, coast load, settle detector
+``apd_dll_filter``  loop filter, gears, aiding, handover load, settle detector
 ``apd_dll_pkg``     local types and constants
 ==================  ====================================================
 
@@ -33,6 +33,7 @@ Port                          Dir  Type                  Meaning
 ``codegen_dll_replica``       in   ``replica_t``         baseband sample with early and late chips
 ``symsync_dll_hsym``          in   ``hsym_t``            half-symbol end strobe
 ``hostif_dll_cfg``            in   ``dll_cfg_t``         configuration
+``acq_dll_handover``          in   ``code_rate_t``       closed code rate, pulse with the verify pass
 ``supervisor_dll_ctrl``       in   ``sup_ctrl_t``        receive state
 ``carrier_dll_doppler``       in   signed 32             carrier Doppler word
 ``dll_codegen_loop``          out  signed 36             loop output, 2^-48 half-chip per sample
@@ -69,17 +70,38 @@ The mode follows the receive state.
 =====================================  ==========  ====================================================
 State                                  Mode        Behaviour
 =====================================  ==========  ====================================================
-IDLE to PN_VERIFY                      off         all cleared, outputs zero
-PN_VERIFY with ``fast_reacq`` set      coast       as off, but the integrator drives the loop
+IDLE to PN_VERIFY                      off         all cleared, outputs zero until a handover
 CODE_PULLIN to CARRIER_VERIFY          pull        48-sample cut, pull gains, no aiding
 CARRIER_TRACK to DATA_VALID            track       full half-symbol, aided, track gains after the hold
 =====================================  ==========  ====================================================
 
 In the off mode the correlators, powers, integrator, aiding state, settle
 detector and outputs are held at zero, from the cycle after the state is seen.
-An update still in progress is dropped. The integrator thus starts at zero at
-pull-in, because the acquisition bin already carries the acquisition rate.
-The coast mode is described under Fast reacquisition.
+An update still in progress is dropped. The exception is the handover below,
+which loads the integrator before pull-in starts.
+
+Handover
+~~~~~~~~
+
+Acquisition closes the code rate in verify and hands it to the loop with the
+verify pass (``acq_dll_handover.valid`` for one cycle, ``rate`` in the unit of
+the code NCO, 2^-48 half-chip per sample). From that cycle until the next
+PN_SEARCH it drives its bin to zero, so the loop carries the whole measured
+rate in its integrator.
+
+* A handover in a cycle whose state is PN_VERIFY sets ``I = rate * 2^12``,
+  ``dll_codegen_loop = rate`` and ``dll_codegen_aid = 0`` at the end of that
+  cycle, and clears the rest as the off mode does.
+* Both values hold for as long as the state stays PN_VERIFY. The first state
+  after it is CODE_PULLIN, whose first update starts from them.
+* Any other state clears the held rate, and a handover outside PN_VERIFY is
+  ignored (the checker reports it).
+
+The code rate is therefore continuous across the handover, since the bin
+falls by the amount that the loop output rises, in the same cycle. In a full
+pass the rate is the bin of the last verify dwells plus the drift that verify
+measured. In a fast pass it is the coasting rate of the code generator plus
+that drift (Fast reacquisition).
 
 Correlators
 -----------
@@ -198,8 +220,7 @@ of the pull gains, so every wide gear has sqrt(2) times their damping (0.68 at
 48.3 dB-Hz), and a step from one wide gear to the next halves wn at constant
 zeta.
 
-Let c be the number of updates made since the last off mode, including the
-coast of a fast pass, and ``n = clamp(pull_kp_shift - pull_ki_shift + 2, 0,
+Let c be the number of updates made since the last off mode, and ``n = clamp(pull_kp_shift - pull_ki_shift + 2, 0,
 20)``, so that H = 2^n (Narrowing). With W > 0:
 
 * The wide start is made of the updates with c < H.
@@ -327,44 +348,23 @@ acquisition hold-in.
 Fast reacquisition
 ------------------
 
-In a fast pass the supervisor returns to PN_VERIFY with ``fast_reacq`` set.
-The code NCO keeps the acquisition bin of its last sample and runs on the
-smoothed loop rate, which is the integrator with the last aiding term folded
-in. The proportional term of the last update is left out.
+In a fast pass the supervisor returns to PN_VERIFY with ``fast_reacq`` set,
+and the code generator coasts at its smoothed total rate (doc/codegen.rst).
+The loop is off during the coast, so its outputs are zero and the code NCO
+does not read them. The fast verify ends with a handover like a full pass,
+whose rate is the coasting rate plus the residual drift that verify measured.
+CODE_PULLIN then starts from that integrator. Aiding restarts from zero, the
+first update primes the Doppler average again, and the first track update
+engages aiding with a new reference. A fast verify that fails enters
+PN_SEARCH, whose off mode clears everything. The wide start, the hold and the
+ladder count again from the start of pull-in, because the phase pull-in after
+the verify slew can leave a rate excursion of its own.
 
-* While the state is PN_VERIFY with ``fast_reacq`` set (coast mode), the unit
-  is off as above, except for the integrator and the loop output. In every
-  cycle it sets ``I = sat48(I + aid * 2^12)``, ``dll_codegen_loop = I[47:12]``
-  of the new value and ``aid = 0``. Both outputs change at the same edge, so a
-  sample sees either the last update or the coast value.
-* The fold takes effect in the first coast cycle. In later cycles the aiding
-  term is zero and nothing changes.
-* CODE_PULLIN then starts from that integrator. Aiding restarts from zero. The
-  first update primes the Doppler average again, and the first track update
-  engages aiding with a new reference.
-
-When ``coast`` falls, the loop output still holds the integrator share, and
-the code rate changes only at the first pull-in update, by its proportional
-and integral terms. A fast verify that fails enters PN_SEARCH, whose off mode
-clears everything. The wide start, the hold and the ladder count again from
-the start of pull-in, because the phase pull-in after the verify slew can
-leave a rate excursion of its own.
-
-We chose the integrator share because the proportional term is noise with the
-pull gains, which stay in use for the 151 ms gear hold after CARRIER_TRACK. On
-the top_link bench at 60 dB-Hz the total rate had an rms of 84 chip/s against
-a code Doppler of 3.67 chip/s, and a coast at the total rate of the last
-sample held between 25 and 65 chip/s in magnitude. CODE_PULLIN of the fast pass then took 5.9 ms
-against 3.6 ms for a full pass from the acquisition bin
-(``top_link.link_fast_reacq``). With the integrator share the same test
-coasts at 2.11 chip/s, while the total rate at the last locked probe read
--57.2 chip/s. Its CODE_PULLIN still takes 5.9 ms. With the wide start the
-dropout falls in the wide start, the total rate had an rms of 676 chip/s, and
-the coast ran at 4.79 chip/s. CODE_PULLIN still took 5.9 ms, and DATA_VALID
-came 15.30 ms after the dropout against 14.09 ms for the full sequence. With
-a print of the
-RX_EVENTS probes added to that test, ``code_settled`` was first seen 0.15 ms
-after the entry, so the state waits for ``timing_settled``.
+Before the handover the loop took its coast rate from its own integrator plus
+the last aiding term. That rate left out the bin and the proportional term,
+and at the top level it could be tens of chip/s out of date after minutes of
+aided track. The coast now uses the mean of the whole applied rate, which
+freezes at the first missed lock.
 
 Status
 ------
@@ -501,6 +501,43 @@ inside the wide start, lost 0.525 dB at 3.08 Mchip/s with the reset values and
 The top-level symbol-error tests therefore count from 185 ms after the level
 step, after the wide start.
 
+Wide start with the handover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verify now closes the code rate, so pull-in starts a few chip/s off instead of
+up to 21 chip/s, with the prompt within a quarter chip. We measured whether the
+wide start is still needed on the tracking-subsystem bench (``dv/tb/track``) at
+48.3 dB-Hz, 13 kHz and 500 Hz/s, with the reset values and the design-point
+sweep, from CODE_PULLIN on seed 21. The start rate was 3 and 6 chip/s off, and
+the replica a quarter chip off in the direction in which the rate error widens
+the phase error. The runs with W = 0 had ``pull_wide`` = 0 written over the
+reset values. These eight runs gave the start rate through the bin with the
+integrator at zero, which the loop cannot tell from a handover (both put the
+same total rate on the code NCO and the loop filter sees only D). The loss is
+that of the prompt of rectangular chips, from the mean error of each 30 ms
+window, which is close to a hold-in dwell of 36 ms.
+
+=====================  ===  ================================  =============
+Start                  W    Loss in the first three windows   Worst window
+=====================  ===  ================================  =============
+-3 chip/s, 0.25 late   3    0.79, 0.37, 0.39 dB               0.94 dB
+-3 chip/s, 0.25 late   0    2.44, 1.62, 0.71 dB               2.44 dB
+-6 chip/s, 0.25 late   3    1.09, 0.36, 0.61 dB               1.09 dB
+-6 chip/s, 0.25 late   0    2.90, 2.59, 1.56 dB               2.90 dB
++3 chip/s, 0.25 early  3    1.34, 0.83, 0.93 dB               1.34 dB
++3 chip/s, 0.25 early  0    2.29, 1.87, 1.13 dB               2.29 dB
++6 chip/s, 0.25 early  3    1.44, 0.72, 0.80 dB               1.44 dB
++6 chip/s, 0.25 early  0    2.85, 3.02, 2.51 dB               3.02 dB
+=====================  ===  ================================  =============
+
+The pull gains take 60 to 90 ms to remove a quarter chip at 48.3 dB-Hz, and at
+6 chip/s the error first grows to 0.30 chip, because their proportional term
+holds only about 6 chip/s. The prompt then stays 2.3 to 3.0 dB down for one to
+three hold-in dwells, against the 1.8 dB at which a dwell misses with a
+probability of about 0.14, so two misses in a row are likely. With the wide
+start the worst window lost 0.9 to 1.4 dB. Every run reached CARRIER_TRACK. We
+therefore keep the wide start with W = 3, and the register field stays.
+
 Verification notes
 ------------------
 
@@ -511,8 +548,9 @@ concurrent assertions check that ``loop + aid`` moved by no more than the
 loop-filter terms of that update and that the aiding term is zero. It keeps
 its own counts for the wide start, the hold and the gears. It checks that
 both outputs are
-zero whenever the mode has been off for a cycle, that after every coast cycle
-the loop output is the integrator share and the aiding term is zero,
+zero whenever the mode has been off for a cycle unless a handover is held, that
+after a handover the loop output is the handed-over rate and the aiding term is
+zero, that a handover arrives only in PN_VERIFY,
 that the discriminator is done before every commit, that no half-symbol closes
 while an update runs, and that no piece reaches the power stage while it is
 busy.
@@ -524,12 +562,15 @@ gains, and drives the Doppler word as a locked carrier loop would. The word
 follows the signal from CARRIER_VERIFY on, which the bench enters 2.5 ms
 before CARRIER_TRACK, and it can carry white noise that changes once per
 half-symbol (``+word_noise``, Hz rms) in place of the carrier loop's
-proportional term. A fast pass (``+fast_at``) enters PN_VERIFY with
-``fast_reacq`` and ``coast`` set, removes the signal for the coast, and then
-runs CODE_PULLIN, CARRIER_VERIFY and CARRIER_TRACK again. The bench checks
-that the coast runs at the bin plus the integrator and aiding terms that the
-unit showed before it, and that the first sample after the coast uses exactly
-that rate. Every replica sample is compared with a C++ model of the
+proportional term. Every pass ends PN_VERIFY with a handover of the bin, which
+the bench then drops to zero as acquisition does. A fast pass (``+fast_at``)
+enters PN_VERIFY with ``fast_reacq`` and ``coast`` set, removes the signal for
+the coast, hands over the coasting rate and then runs CODE_PULLIN,
+CARRIER_VERIFY and CARRIER_TRACK again. The locks count as held from
+CODE_PULLIN on outside the coast. The bench keeps its own mean of the offsets
+it applied with the locks held and checks that every coast sample runs at
+exactly that mean, and that the first sample after each handover runs at
+exactly the handed-over rate. Every replica sample is compared with a C++ model of the
 code NCO, the chips and the shaped value, and every discriminator with a C++ model of the correlators and
 the divider. It also checks that the loop output changes only 101 cycles after
 a strobe. The code error is the received code position minus the replica
@@ -543,7 +584,7 @@ cut_10k               10 ksym/s, 30 kHz residual carrier, ki = 19      mean 0.01
 aided_ramp            500 Hz/s, track at 50 ms, carrier loss at 80 ms  mean -0.026, rms 0.028      30.51, 29.41
 aid_noisy_word        word noise 2 kHz rms, track at 30 ms             mean 0.006, rms 0.023       1.58, 1.54
 aid_pullin_residual   bin 2 chip/s off, track at 30 ms, 0.3 s, W = 0   mean -0.002, rms 0.006      1.50, 1.64
-fast_reacq            fast pass with a 2 ms coast at 60 ms             mean 0.031, rms 0.045       1.17, 1.55
+fast_reacq            fast pass with a 2 ms coast at 60 ms             mean 0.031, rms 0.044       1.09, 1.55
 pn_loss               PN loss in track                                 outputs zero from the loss
 pullin_5m             5 Mchip/s, -20 kHz                               mean -0.003, rms 0.021      -47.80, -47.62
 pullin_500k           0.5 Mchip/s, 54.7 dB-Hz, 30 kHz                  mean 0.007, rms 0.014       9.03, 7.14
@@ -567,18 +608,18 @@ same gains with ``pull_wide`` = 3, so the gears (27, 27), (26, 25) and
 fast pass and a return to the off mode each start it again. Its
 ``wide_clamp`` case has pull gains (31, 29), where both shifts of the widest
 gear stop at 34. Both cases check that the model made at least one whole wide
-start. Its
-``fast_reacq`` case runs a fast pass out of aided track against the code
-generator model. It checks that the coast rate equals the bin plus the
-integrator and aiding terms read from the unit before the pass, and that the
-first sample after the coast continues at that rate. A copy of the design whose
-coast keeps the last loop output failed this case.
+start. Every case ends PN_VERIFY with a handover of its bin and then drops the
+bin, and checks that the first sample after the handover runs at exactly the
+handed-over rate. Its ``fast_reacq`` case runs a fast pass out of aided track
+against the code generator model and hands over the model's coasting rate plus
+a residual of 3,000,000 LSB (0.11 chip/s).
 
 In aided_ramp the largest code error within 10 ms of either switch was 0.061
-chip, in pn_loss 0.065 chip and in fast_reacq 0.084 chip. In fast_reacq the
-coast ran at 0.24 chip/s against a true 1.51 chip/s, because the fast pass at
-60 ms falls in the wide start, whose integrator carries more rate noise. The
-rate step when the coast ended was 0. All twelve tests pass with every
+chip, in pn_loss 0.065 chip and in fast_reacq 0.083 chip. In fast_reacq the
+coast ran at 1.19 chip/s against a true 1.51 chip/s. The mean behind it covers
+the 60 ms since pull-in, most of it in the wide start, whose total rate carries
+hundreds of chip/s of noise. The rate step at the handover was 0. All twelve
+tests pass with every
 checker assertion on. With the aiding reference taken from a single word, aid_noisy_word fails
 (mean error 0.13 chip, 1.6 chip/s of rate error on seed 27, and 0.21 chip on
 seed 28).
@@ -589,7 +630,7 @@ track after 30 ms and runs into the first gear at 151 ms. It runs with
 303 ms, after the end of the run. With a single step
 to the track gains at 30 ms it failed (mean error -0.069 chip, 2.10 against
 1.56 chip/s). fast_reacq drops PN lock in track, coasts for 2 ms without
-signal and pulls in again from the integrator.
+signal and pulls in again from the handed-over rate.
 
 Pull-in from the neighbouring bin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -73,6 +73,8 @@ module apd_top
   logic signed        [CodeOffsetWidth-1:0] dll_codegen_aid;
   slew_t                                    acq_codegen_slew;
   logic                                     codegen_acq_slew_busy;
+  code_rate_t                               acq_dll_handover;
+  logic signed        [CodeOffsetWidth-1:0] codegen_chain_coast_rate;
 
   logic                                     frontend_supervisor_settled;
   logic                                     acq_supervisor_detect;
@@ -147,6 +149,7 @@ module apd_top
       .acq_codegen_slew        (acq_codegen_slew),
       .codegen_acq_slew_busy   (codegen_acq_slew_busy),
       .codegen_chain_replica   (codegen_chain_replica),
+      .codegen_chain_coast_rate(codegen_chain_coast_rate),
       .codegen_hostif_status   (codegen_hostif_status)
   );
 
@@ -171,12 +174,15 @@ module apd_top
   );
 
   // CODE TRACKING
+  assign acq_dll_handover = '0;
+
   apd_dll u_dll (
       .clk                   (clk),
       .rst_n                 (chain_rst_n),
       .codegen_dll_replica   (codegen_chain_replica),
       .symsync_dll_hsym      (symsync_chain_hsym),
       .hostif_dll_cfg        (hostif_dll_cfg),
+      .acq_dll_handover      (acq_dll_handover),
       .supervisor_dll_ctrl   (supervisor_chain_ctrl),
       .carrier_dll_doppler   (carrier_chain_doppler),
       .dll_codegen_loop      (dll_codegen_loop),

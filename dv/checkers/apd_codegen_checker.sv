@@ -11,6 +11,7 @@ module apd_codegen_checker
     input logic signed  [CodeOffsetWidth-1:0] bin,
     input logic signed  [CodeOffsetWidth-1:0] loop,
     input logic signed  [CodeOffsetWidth-1:0] aid,
+    input logic signed  [CodeOffsetWidth-1:0] coast_rate,
     input slew_t                              slew,
     input logic                               busy,
     input replica_t                           replica,
@@ -36,7 +37,12 @@ module apd_codegen_checker
   logic                                table_ready;
   logic                                counted;
   logic                                coast;
-  longint signed                       held_bin;  // bin outside a coast
+  logic                                mean_clear;
+  longint signed                       mean;  // applied rate, 2^-20 units of the offset
+  longint signed                       mean_count;
+  longint signed                       mean_sample;
+  int                                  mean_wait;  // edges until the pending sample enters
+  longint signed                       coast_expected;
   longint unsigned                     period_taken;  // periods below 3 count as 3
   logic                                counted_q;
   logic                                lfsrs_match_q;
@@ -68,6 +74,7 @@ module apd_codegen_checker
   assign period_half = 2 * period_taken;
   assign advance_ready = since_reset >= AdvanceReadyCycle;
   assign coast = ctrl.fast_reacq & reacq.coast;
+  assign mean_clear = idle | (ctrl.state == RxPnSearch);
 
   function automatic bit lfsr_bit(input logic [LfsrStagesMax-1:0] state, input int stages);
     return state[stages-1];
@@ -127,7 +134,6 @@ module apd_codegen_checker
       valid_q1 <= 1'b0;
       prompt_zero_q <= 1'b0;
       since_reset <= 0;
-      held_bin <= 0;
       table_ready <= 1'b0;
     end else begin
       if (!advance_ready) since_reset <= since_reset + 1;
@@ -151,8 +157,7 @@ module apd_codegen_checker
           table_ready <= 1'b1;
         end
         if (apply) begin
-          offset_now = (coast ? held_bin : longint'(bin)) + longint'(loop) + longint'(aid);
-          if (!coast) held_bin <= longint'(bin);
+          offset_now = coast ? coast_expected : longint'(bin) + longint'(loop) + longint'(aid);
           total = longint'(cfg.chip_rate) + offset_now;
           if (total < 0) total = 0;
           if (total > 64'h0000_FFFF_FFFF_FFFF) total = 64'h0000_FFFF_FFFF_FFFF;
@@ -175,6 +180,59 @@ module apd_codegen_checker
           design_taken <= design_taken + 1;
         end
       end
+    end
+  end
+
+  // COAST RATE
+  // Samples taken with every lock held and no coast enter a running mean whose
+  // weight is 2^-k after 2^k samples, down to 2^-20. A sample enters nine edges
+  // after it is taken, and the rate shows the mean one edge later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    longint signed difference;
+    longint signed count;
+    longint signed offset_taken;
+    int shift;
+    if (!rst_n) begin
+      mean <= 0;
+      mean_count <= 0;
+      mean_sample <= 0;
+      mean_wait <= 0;
+      coast_expected <= 0;
+    end else begin
+      coast_expected <= mean >>> 20;
+      if (mean_clear) begin
+        mean <= 0;
+        mean_count <= 0;
+        mean_wait <= 0;
+      end else begin
+        if (mean_wait == 1) begin
+          count = mean_count + 1 > (64'sd1 <<< 21) - 1 ? (64'sd1 <<< 21) - 1 : mean_count + 1;
+          shift = 0;
+          while (shift < 20 && (count >>> (shift + 1)) != 0) shift++;
+          difference = (mean_sample <<< 20) - mean;
+          mean <= mean + (difference >>> shift);
+          mean_count <= count;
+        end
+        if (mean_wait > 0) mean_wait <= mean_wait - 1;
+        if (apply && ctrl.locks_held && !coast) begin
+          offset_taken = longint'(bin) + longint'(loop) + longint'(aid);
+          mean_sample <= clamp_offset(offset_taken);
+          mean_wait <= 9;
+        end
+      end
+    end
+  end
+
+  function automatic longint signed clamp_offset(input longint signed value);
+    longint signed high;
+    high = (64'sd1 <<< (CodeOffsetWidth - 1)) - 1;
+    return value > high ? high : (value < -high - 1 ? -high - 1 : value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (longint'(coast_rate) == coast_expected)
+      else $error("codegen: coast rate %0d, expected %0d", coast_rate, coast_expected);
     end
   end
 
@@ -333,6 +391,9 @@ module apd_codegen_checker
   c_coast :
   cover property (@(posedge clk) disable iff (!rst_n) reacq.coast);
 
+  c_coast_mean :
+  cover property (@(posedge clk) disable iff (!rst_n) coast && coast_expected != 0);
+
   c_aiding :
   cover property (@(posedge clk) disable iff (!rst_n) aid != '0);
 
@@ -351,6 +412,7 @@ bind apd_codegen apd_codegen_checker u_codegen_checker (
     .bin           (acq_codegen_bin),
     .loop          (dll_codegen_loop),
     .aid           (dll_codegen_aid),
+    .coast_rate    (codegen_chain_coast_rate),
     .slew          (acq_codegen_slew),
     .busy          (codegen_acq_slew_busy),
     .replica       (codegen_chain_replica),

@@ -6,6 +6,7 @@ module apd_dll_checker
     input logic                              rst_n,
     input sup_ctrl_t                         ctrl,
     input dll_cfg_t                          cfg,
+    input code_rate_t                        handover,
     input logic signed [   DopplerWidth-1:0] doppler,
     input logic signed [CodeOffsetWidth-1:0] loop,
     input logic signed [CodeOffsetWidth-1:0] aid,
@@ -27,10 +28,10 @@ module apd_dll_checker
 
   logic   off;
   logic   off_q;
-  logic   coast;
-  logic   coast_q;
-  longint coast_integ;
-  longint coast_share_q;
+  logic   load;
+  logic   loaded;
+  logic   loaded_q;
+  longint loaded_rate;
   longint hold_count;
   longint hold_updates;
   int     hold_shift;
@@ -57,8 +58,7 @@ module apd_dll_checker
   longint total_before;
 
   assign off = ctrl.state < RxCodePullin;
-  assign coast = ctrl.fast_reacq && ctrl.state == RxPnVerify;
-  assign coast_integ = clamp(model_integ + (model_aid <<< 12), IntegMin, IntegMax);
+  assign load = handover.valid && ctrl.state == RxPnVerify;
 
   always_comb begin
     int shift;
@@ -105,8 +105,9 @@ module apd_dll_checker
     int ki;
     if (!rst_n) begin
       off_q <= 1'b1;
-      coast_q <= 1'b0;
-      coast_share_q <= 0;
+      loaded <= 1'b0;
+      loaded_q <= 1'b0;
+      loaded_rate <= 0;
       hold_count <= 0;
       ladder_count <= 0;
       track_at_close <= 1'b0;
@@ -124,13 +125,23 @@ module apd_dll_checker
       switch_update <= 1'b0;
     end else begin
       off_q <= off;
-      coast_q <= coast;
-      coast_share_q <= coast_integ >>> 12;
+      loaded_q <= off && (load || (loaded && ctrl.state == RxPnVerify));
       compare_next <= 1'b0;
+      if (load) begin
+        loaded <= 1'b1;
+        loaded_rate <= longint'(handover.rate);
+      end else if (ctrl.state != RxPnVerify) begin
+        loaded <= 1'b0;
+      end
       if (off) begin
-        model_integ <= coast ? coast_integ : 0;
+        if (load) begin
+          model_integ <= longint'(handover.rate) <<< 12;
+          model_loop  <= longint'(handover.rate);
+        end else if (!(loaded && ctrl.state == RxPnVerify)) begin
+          model_integ <= 0;
+          model_loop  <= 0;
+        end
         model_aid <= 0;
-        model_loop <= coast ? coast_integ >>> 12 : 0;
         hold_count <= 0;
         ladder_count <= 0;
         model_engaged <= 1'b0;
@@ -216,19 +227,17 @@ module apd_dll_checker
       assert (longint'($signed(status.integrator)) == (expect_integ >>> 12))
       else $error("dll: integrator %0d, expected %0d", status.integrator, expect_integ >>> 12);
     end
-    if (rst_n && off_q && !coast_q) begin
+    if (rst_n && off_q && !loaded_q) begin
       assert (loop == '0 && aid == '0 && !settled)
       else $error("dll: outputs not zero below CODE_PULLIN");
     end
-    if (rst_n && coast_q) begin
-      assert (longint'(loop) == coast_share_q && aid == '0 && !settled)
-      else
-        $error(
-            "dll: loop %0d aid %0d after a coast cycle, expected the integrator share %0d",
-            loop,
-            aid,
-            coast_share_q
-        );
+    if (rst_n && loaded_q) begin
+      assert (longint'(loop) == loaded_rate && aid == '0 && !settled)
+      else $error("dll: loop %0d aid %0d after the handover, expected the rate %0d", loop, aid, loaded_rate);
+    end
+    if (rst_n && handover.valid) begin
+      assert (ctrl.state == RxPnVerify)
+      else $error("dll: handover outside PN_VERIFY");
     end
     if (rst_n && !off) begin
       assert (!(close && !start))
@@ -269,6 +278,7 @@ bind apd_dll apd_dll_checker u_dll_checker (
     .rst_n     (rst_n),
     .ctrl      (supervisor_dll_ctrl),
     .cfg       (hostif_dll_cfg),
+    .handover  (acq_dll_handover),
     .doppler   (carrier_dll_doppler),
     .loop      (dll_codegen_loop),
     .aid       (dll_codegen_aid),

@@ -1,5 +1,6 @@
 #include "codegen_model.h"
 
+#include <algorithm>
 #include <cmath>
 
 #include "fixed_point.h"
@@ -112,7 +113,27 @@ int32_t CodegenModel::shaped_value(uint32_t h, uint64_t phase) const {
 
 void CodegenModel::edge(const CodegenInputs &in) {
   const bool advance_ready = edges_ >= kCodegenAdvanceReadyEdge;
-  ++edges_;
+  const uint64_t this_edge = edges_++;
+
+  // COAST MEAN
+  // The coast rate seen during this cycle is the mean before this edge. The weight of a new
+  // sample is 2^-k after 2^k samples, down to 2^-20.
+  const int64_t coast_seen = coast_rate_;
+  coast_rate_ = shift_floor(mean_, kCoastMeanFloor);
+  const bool clear_mean = in.idle || in.search;
+  if (clear_mean) {
+    mean_ = 0;
+    mean_count_ = 0;
+    mean_pending_ = false;
+  } else if (mean_pending_ && this_edge == mean_edge_) {
+    mean_pending_ = false;
+    mean_count_ = std::min<uint64_t>(mean_count_ + 1, (uint64_t{1} << (kCoastMeanFloor + 1)) - 1);
+    int shift = 0;
+    while (shift < kCoastMeanFloor && (mean_count_ >> (shift + 1)) != 0) ++shift;
+    const int64_t difference = mean_sample_ * (int64_t{1} << kCoastMeanFloor) - mean_;
+    mean_ += shift_floor(difference, shift);
+    ++mean_samples_;
+  }
 
   // Output register shows the replica formed at the previous edge
   output_ = stage_;
@@ -146,8 +167,12 @@ void CodegenModel::edge(const CodegenInputs &in) {
 
   // APPLY EDGE
   if (in.valid) {
-    if (!in.coast) held_bin_ = in.bin;
-    const int64_t offset = held_bin_ + in.loop + in.aid;
+    const int64_t offset = in.coast ? coast_seen : in.bin + in.loop + in.aid;
+    if (in.locks_held && !in.coast && !clear_mean) {
+      mean_pending_ = true;
+      mean_edge_ = this_edge + kCoastMeanDelay;
+      mean_sample_ = saturate_signed(offset, 36);
+    }
     Replica r;
     r.valid = true;
     r.re = in.re;

@@ -23,6 +23,8 @@ struct CodegenInputs {
   bool slew_advance = false;
   uint32_t slew_count = 0;
   bool coast = false;  // fast_reacq and coast both set
+  bool locks_held = false;
+  bool search = false;  // PN_SEARCH, which restarts the coast mean like IDLE
 };
 
 struct Replica {
@@ -60,6 +62,8 @@ class CodegenModel {
   const Replica &replica() const { return output_; }
   uint32_t status_code_chip() const { return status_chip_; }
   int64_t status_rate_offset() const { return status_offset_; }
+  int64_t coast_rate() const { return coast_rate_; }
+  uint64_t coast_mean_samples() const { return mean_samples_; }
 
   // Accounting
   uint64_t absorbed() const { return absorbed_; }
@@ -94,10 +98,21 @@ class CodegenModel {
 
   uint64_t absorbed_ = 0, advance_steps_ = 0, accepted_ = 0;
   uint64_t edges_ = 0;  // edges since reset
-  int64_t held_bin_ = 0;  // bin of the last sample outside a coast
+  // Mean of the applied rate in 2^-20 units of the offset, and a sample on its way into it
+  int64_t mean_ = 0;
+  uint64_t mean_count_ = 0;
+  bool mean_pending_ = false;
+  uint64_t mean_edge_ = 0;
+  int64_t mean_sample_ = 0;
+  int64_t coast_rate_ = 0;
+  uint64_t mean_samples_ = 0;
 };
 
 // Advance steps wait until the edge distances exist after reset
 constexpr uint64_t kCodegenAdvanceReadyEdge = 10;
+
+// The coast mean takes a sample this many edges after its apply edge, and shows it one edge later
+constexpr uint64_t kCoastMeanDelay = 9;
+constexpr int kCoastMeanFloor = 20;  // weight 2^-20 from 2^20 samples on
 
 }  // namespace apd

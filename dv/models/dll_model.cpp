@@ -175,16 +175,24 @@ void DllModel::edge(const DllInputs &in) {
   const DllMode mode = dll_mode_of_state(in.state);
 
   if (mode == DllMode::off) {
-    // Coast of a fast pass: aiding folded into the integrator, loop output its top 36 bits
-    const bool coast = in.fast_reacq && in.state == kPnVerify;
-    const int64_t kept = saturate_signed(committed_integrator_ + aid_ * 4096, 48);
+    // A handover in PN_VERIFY loads the integrator and the loop output, which hold until pull-in
+    const bool verify = in.state == kPnVerify;
+    const bool keep = loaded_ && verify;
+    const int64_t kept_integrator = committed_integrator_, kept_loop = loop_;
     clear();
-    if (coast) {
-      integrator_ = committed_integrator_ = kept;
-      loop_ = floor_divide(kept, 12);
+    if (verify && in.handover) {
+      loaded_ = true;
+      integrator_ = committed_integrator_ = saturate_signed(in.handover_rate, 36) * 4096;
+      loop_ = saturate_signed(in.handover_rate, 36);
+    } else if (keep) {
+      integrator_ = committed_integrator_ = kept_integrator;
+      loop_ = kept_loop;
+    } else {
+      loaded_ = false;
     }
     return;
   }
+  loaded_ = false;
 
   // Output edges of a running update, the settle flag one edge after the rest
   if (busy_ && k == output_edge_) {

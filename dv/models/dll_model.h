@@ -38,7 +38,8 @@ struct DllInputs {
   int early = 0, late = 0;
   bool hsym = false;
   int32_t doppler = 0;
-  bool fast_reacq = false;
+  bool handover = false;  // closed code rate from acquisition
+  int64_t handover_rate = 0;
 };
 
 // Discriminator of the shift-subtract unit
@@ -78,6 +79,7 @@ class DllModel {
   bool busy_ = false;  // an update runs until its outputs change
   uint64_t output_edge_ = 0;
 
+  bool loaded_ = false;  // integrator holds a handover rate
   int64_t integrator_ = 0;
   int64_t committed_integrator_ = 0;  // integrator as the outputs show it
   int64_t smoothed_ = 0;

@@ -172,9 +172,26 @@ module apd_carrier
       .lockdet_carrier_busy           (lockdet_carrier_busy)
   );
 
+  // DOPPLER MEAN
+  logic                           average_clear;
+  logic signed [DopplerWidth-1:0] average_hostif_doppler_q;
+
+  assign average_clear = state < RxPnVerify;
+
+  apd_carrier_average u_average (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .carrier_average_clear   (average_clear),
+      .carrier_average_hold    (supervisor_carrier_ctrl.locks_held),
+      .loop_average_load       (loop_carrier_doppler_load),
+      .carrier_chain_doppler   (carrier_chain_doppler),
+      .average_hostif_doppler_q(average_hostif_doppler_q)
+  );
+
   // STATUS
   always_comb begin
     carrier_hostif_status.doppler         = carrier_chain_doppler;
+    carrier_hostif_status.doppler_avg     = average_hostif_doppler_q;
     carrier_hostif_status.lock_metric     = lockdet_carrier_metric;
     carrier_hostif_status.arm_gain        = loop_carrier_gain;
     carrier_hostif_status.falselock_count = lockdet_carrier_falselock_count;
@@ -195,7 +212,6 @@ module apd_carrier
                            supervisor_carrier_reacq.window,
                            loop_carrier_busy,
                            lockdet_carrier_busy,
-                           loop_carrier_doppler_load,
                            loop_carrier_sweep_step,
                            loop_lockdet_valid};
 

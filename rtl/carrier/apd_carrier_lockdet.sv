@@ -207,13 +207,28 @@ module apd_carrier_lockdet
                    && (TestWidth + 1)'({eval_turn_abs_q, 6'd0}) <= (TestWidth + 1)'(turn_limit_q);
   assign decide = evaluate_q && eval_step_q == StepDecide;
 
+  // A verify dump that misses the threshold but passes half of it is taken
+  // again once with the loop running on, since a true lock at 1 dB of prompt
+  // loss can slip during one dump. Noise reaches half the threshold in about
+  // one dump in a hundred.
+  logic ratio_half_pass;
+
+  assign ratio_half_pass = (ProductSumWidth + 2)'($signed(
+      {eval_coherent_q, 9'h000}
+  )) > $signed(
+      {2'b00, threshold_q}
+  );
+
   // LOCK FLAGS
   logic prelock_q;
   logic lock_q;
   logic clear_q;
+  logic retried_q;
   logic reject;
+  logic retry;
 
   assign reject = decide && eval_phase_q == PhaseVerify && ratio_pass && !turn_pass;
+  assign retry = decide && eval_phase_q == PhaseVerify && !ratio_pass && ratio_half_pass && !retried_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,13 +236,16 @@ module apd_carrier_lockdet
       prelock_q <= 1'b0;
       lock_q    <= 1'b0;
       clear_q   <= 1'b0;
+      retried_q <= 1'b0;
     end else if (flag_restart) begin
       phase_q   <= PhaseSearch;
       prelock_q <= 1'b0;
       lock_q    <= 1'b0;
       clear_q   <= 1'b0;
+      retried_q <= 1'b0;
     end else begin
       clear_q <= 1'b0;
+      if (decide) retried_q <= retry;
       if (decide) begin
         unique case (eval_phase_q)
           PhaseSearch: begin
@@ -240,6 +258,8 @@ module apd_carrier_lockdet
             if (ratio_pass && turn_pass) begin
               lock_q  <= 1'b1;
               phase_q <= PhaseMonitor;
+            end else if (retry) begin
+              phase_q <= PhaseVerify;
             end else begin
               prelock_q <= 1'b0;
               clear_q   <= 1'b1;

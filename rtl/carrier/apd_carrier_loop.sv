@@ -299,11 +299,24 @@ module apd_carrier_loop
     end
   end
 
+  // The error is bounded, so that an arm gain far above its level cannot kick
+  // the Doppler word by more than the proportional gain times the bound. The
+  // bound clips only noise tails, because a locked signal gives at most a
+  // quarter of it.
+  localparam logic signed [ErrorWidth-1:0] ErrorHigh = ErrorWidth'(ErrorBound);
+  localparam logic signed [ErrorWidth-1:0] ErrorLow = -ErrorWidth'(ErrorBound);
+
+  logic signed [ErrorWidth-1:0] error_full;
+
+  assign error_full = round_shift(mul_q, 14);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_q <= '0;
     end else if (busy_q && back_step == StepError) begin
-      error_q <= round_shift(mul_q, 14);
+      if (error_full > ErrorHigh) error_q <= ErrorHigh;
+      else if (error_full < ErrorLow) error_q <= ErrorLow;
+      else error_q <= error_full;
     end
   end
 

@@ -17,6 +17,7 @@ package apd_carrier_pkg;
   localparam logic [GainWidth-1:0] GainMin = 24'h00_1000;
   localparam logic [GainWidth-1:0] GainMax = 24'hFF_FFFF;
   localparam int unsigned ErrorWidth = 16;  // Costas error
+  localparam int unsigned ErrorBound = 1024;  // four times the error rms at the AGC levels
   localparam int unsigned AgcErrorWidth = 17;
   localparam int unsigned LoopWidth = 64;  // integrators, Q32.32
   localparam int unsigned LoopFrac = 32;
@@ -26,6 +27,7 @@ package apd_carrier_pkg;
   localparam int unsigned AverageFrac = 16;  // V1 average in CARRIER_VERIFY
   localparam int unsigned AverageWidth = PullinBoundWidth + AverageFrac;
   localparam int unsigned AverageShiftMax = 10;
+  localparam int unsigned DopplerMeanFrac = 12;  // Doppler word mean, weight floor 2^-12
 
   // LOCK DETECTOR
   localparam int unsigned PowerWidth = 32;  // I^2 + Q^2 and I^2 - Q^2

@@ -15,12 +15,16 @@ module apd_codegen
     input  slew_t                                 acq_codegen_slew,
     output logic                                  codegen_acq_slew_busy,
     output replica_t                              codegen_chain_replica,
+    output logic signed     [CodeOffsetWidth-1:0] codegen_chain_coast_rate,
     output codegen_status_t                       codegen_hostif_status
 );
 
   logic                                 mode_restart;
   logic                                 mode_divide;
   logic                                 mode_coast;
+  logic                                 mode_coast_clear;
+  logic                                 mode_coast_hold;
+  logic                                 nco_coast_valid;
   logic                                 unused_reacq;
   logic                                 input_apply;
   logic                                 nco_chips_step_q;
@@ -43,11 +47,13 @@ module apd_codegen
 
   // MODE
   assign mode_restart = supervisor_codegen_ctrl.state == RxIdle;
-  assign mode_divide  = supervisor_codegen_ctrl.state inside {RxIdle, RxAgcSettle};
-  assign mode_coast   = supervisor_codegen_ctrl.fast_reacq & supervisor_codegen_reacq.coast;
-  assign input_apply  = frontend_codegen_bb.valid & ~mode_restart;
+  assign mode_divide = supervisor_codegen_ctrl.state inside {RxIdle, RxAgcSettle};
+  assign mode_coast = supervisor_codegen_ctrl.fast_reacq & supervisor_codegen_reacq.coast;
+  assign mode_coast_clear = mode_restart | (supervisor_codegen_ctrl.state == RxPnSearch);
+  assign mode_coast_hold = supervisor_codegen_ctrl.locks_held & ~mode_coast;
+  assign input_apply = frontend_codegen_bb.valid & ~mode_restart;
   assign unused_reacq = ^{supervisor_codegen_reacq.window, supervisor_codegen_reacq.doppler};
-  assign unused_ctrl  = ^{supervisor_codegen_ctrl.entry, supervisor_codegen_ctrl.dttl_restart};
+  assign unused_ctrl = ^{supervisor_codegen_ctrl.entry, supervisor_codegen_ctrl.dttl_restart};
 
   // CODE NCO
   apd_codegen_nco u_nco (
@@ -61,10 +67,24 @@ module apd_codegen
       .acq_nco_bin         (acq_codegen_bin),
       .dll_nco_loop        (dll_codegen_loop),
       .dll_nco_aid         (dll_codegen_aid),
+      .coast_nco_rate_q    (codegen_chain_coast_rate),
       .nco_chips_step_q    (nco_chips_step_q),
       .nco_shape_distance_q(nco_shape_distance_q),
       .nco_chips_ready_q   (nco_chips_ready_q),
-      .nco_status_offset_q (nco_status_offset_q)
+      .nco_status_offset_q (nco_status_offset_q),
+      .nco_coast_valid     (nco_coast_valid)
+  );
+
+  // COAST RATE
+  apd_codegen_coast u_coast (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mode_coast_clear  (mode_coast_clear),
+      .mode_coast_hold   (mode_coast_hold),
+      .input_coast_valid (input_apply),
+      .nco_coast_valid   (nco_coast_valid),
+      .nco_coast_offset_q(nco_status_offset_q),
+      .coast_chain_rate_q(codegen_chain_coast_rate)
   );
 
   // CHIPS AND SLEWS

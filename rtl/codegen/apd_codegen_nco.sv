@@ -7,16 +7,18 @@ module apd_codegen_nco
     input logic rst_n,
     input logic mode_nco_restart,
     input logic mode_nco_divide,  // recompute the half-chip length
-    input logic mode_nco_coast,  // keep the bin of the last sample
+    input logic mode_nco_coast,  // run at the coast rate alone
     input logic input_nco_valid,  // sample accepted outside IDLE
     input logic [CodeNcoWidth-1:0] hostif_nco_chip_rate,
     input logic signed [CodeOffsetWidth-1:0] acq_nco_bin,
     input logic signed [CodeOffsetWidth-1:0] dll_nco_loop,
     input logic signed [CodeOffsetWidth-1:0] dll_nco_aid,
+    input logic signed [CodeOffsetWidth-1:0] coast_nco_rate_q,
     output logic nco_chips_step_q,  // carry for the next sample
     output edge_distance_t nco_shape_distance_q,
     output logic nco_chips_ready_q,  // distances hold for both parities
-    output logic signed [CodeOffsetWidth-1:0] nco_status_offset_q
+    output logic signed [CodeOffsetWidth-1:0] nco_status_offset_q,
+    output logic nco_coast_valid  // new offset in nco_status_offset_q
 );
 
   localparam int unsigned Stages = 9;
@@ -65,23 +67,17 @@ module apd_codegen_nco
   end
 
   // RATE SUM
-  // Only the bin is held through a coast. The code loop drives its integrator
-  // share on the loop term while it coasts, without the proportional noise.
+  // A sample taken in a coast runs at the coast rate alone. The choice is made
+  // here rather than in the code loop, so the first coast sample already has it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bin_q <= '0;
-    end else if (input_nco_valid & ~mode_nco_coast) begin
-      bin_q <= acq_nco_bin;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      bin_q  <= '0;
       loop_q <= '0;
       aid_q  <= '0;
     end else if (input_nco_valid) begin
-      loop_q <= dll_nco_loop;
-      aid_q  <= dll_nco_aid;
+      bin_q  <= mode_nco_coast ? '0 : acq_nco_bin;
+      loop_q <= mode_nco_coast ? coast_nco_rate_q : dll_nco_loop;
+      aid_q  <= mode_nco_coast ? '0 : dll_nco_aid;
     end
   end
 
@@ -110,6 +106,8 @@ module apd_codegen_nco
       else nco_status_offset_q <= CodeOffsetWidth'(offset_q);
     end
   end
+
+  assign nco_coast_valid = stage_q[3];
 
   // INCREMENT, SPLIT CARRY
   assign total_low_sum = {1'b0, hostif_nco_chip_rate[LowWidth-1:0]} + {1'b0, offset_q[LowWidth-1:0]};

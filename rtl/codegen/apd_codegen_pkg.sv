@@ -8,6 +8,7 @@ package apd_codegen_pkg;
   localparam int unsigned HalfChipLenWidth = 16;  // samples per half-chip, 2^-10 units
   localparam int unsigned DistanceWidth = HalfChipLenWidth + PhaseFracBits + 1;
   localparam int unsigned OffsetSumWidth = CodeOffsetWidth + 2;
+  localparam int unsigned CoastFracBits = 20;  // coast rate mean, weight floor 2^-20 (50 ms)
 
   // Prompt chip and its neighbours, chip bit 1 means -1
   typedef struct packed {

@@ -8,6 +8,7 @@ module apd_dll
     input  replica_t                          codegen_dll_replica,
     input  hsym_t                             symsync_dll_hsym,
     input  dll_cfg_t                          hostif_dll_cfg,
+    input  code_rate_t                        acq_dll_handover,
     input  sup_ctrl_t                         supervisor_dll_ctrl,
     input  logic signed [   DopplerWidth-1:0] carrier_dll_doppler,
     output logic signed [CodeOffsetWidth-1:0] dll_codegen_loop,
@@ -19,7 +20,7 @@ module apd_dll
   localparam int unsigned TimerWidth = $clog2(CommitDelay + 1);
 
   logic                         mode_off;
-  logic                         mode_coast;
+  logic                         mode_verify;
   logic                         mode_track;
   logic                         mode_cut;
   logic                         hsym_end;
@@ -36,10 +37,11 @@ module apd_dll
 
   // MODE
   assign mode_off = supervisor_dll_ctrl.state < RxCodePullin;
-  assign mode_coast = supervisor_dll_ctrl.fast_reacq & (supervisor_dll_ctrl.state == RxPnVerify);
+  assign mode_verify = supervisor_dll_ctrl.state == RxPnVerify;
   assign mode_track = supervisor_dll_ctrl.state >= RxCarrierTrack;
   assign mode_cut = ~mode_off & ~mode_track;
   assign unused_ctrl = ^{supervisor_dll_ctrl.entry, supervisor_dll_ctrl.dttl_restart,
+                         supervisor_dll_ctrl.fast_reacq, supervisor_dll_ctrl.locks_held,
                          symsync_dll_hsym.second};
 
 
@@ -104,11 +106,12 @@ module apd_dll
       .clk                        (clk),
       .rst_n                      (rst_n),
       .mode_filter_off            (mode_off),
-      .mode_filter_coast          (mode_coast),
+      .mode_filter_verify         (mode_verify),
       .mode_filter_track          (mode_track),
       .timer_filter_close         (start),
       .timer_filter_commit        (commit),
       .hostif_filter_cfg          (hostif_dll_cfg),
+      .acq_filter_handover        (acq_dll_handover),
       .carrier_filter_doppler     (carrier_dll_doppler),
       .disc_filter_value_q        (disc_filter_value_q),
       .disc_filter_done_q         (disc_filter_done_q),

@@ -6,11 +6,12 @@ module apd_dll_filter
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              mode_filter_off,
-    input  logic                              mode_filter_coast,
+    input  logic                              mode_filter_verify,
     input  logic                              mode_filter_track,
     input  logic                              timer_filter_close,
     input  logic                              timer_filter_commit,
     input  dll_cfg_t                          hostif_filter_cfg,
+    input  code_rate_t                        acq_filter_handover,
     input  logic signed [   DopplerWidth-1:0] carrier_filter_doppler,
     input  logic signed [      DiscWidth-1:0] disc_filter_value_q,
     input  logic                              disc_filter_done_q,
@@ -106,9 +107,10 @@ module apd_dll_filter
   logic        [     ShiftWidth-1:0] ki_wide;
   logic        [     ShiftWidth-1:0] kp_close;
   logic        [     ShiftWidth-1:0] ki_close;
-  logic signed [       SumWidth-1:0] coast_integ;
-  logic signed [     IntegWidth-1:0] coast_integ_sat;
-  logic signed [CodeOffsetWidth-1:0] coast_loop;
+  logic                              load;
+  logic                              loaded_q;
+  logic                              keep;
+  logic signed [     IntegWidth-1:0] handover_integ;
   logic                              unused_cfg;
 
   assign unused_cfg = ^hostif_filter_cfg.corr_shift;
@@ -327,15 +329,24 @@ module apd_dll_filter
 
   assign quiet = smooth_magnitude < SmoothWidth'(hostif_filter_cfg.settle_thresh);
 
-  // COAST LOAD
-  // The integrator takes the aiding term in, and the loop output is its share
-  // alone. The proportional term of the last update is left out, because with
-  // the pull gains it is tens of chip/s of noise that the NCO would hold for
-  // the whole coast.
-  assign coast_integ = SumWidth'(integ_q) + (SumWidth'(filter_codegen_aid_q) <<< IntegFracBits);
-  assign coast_integ_sat = (coast_integ > IntegMax) ? IntegWidth'(IntegMax)
-                         : (coast_integ < IntegMin) ? IntegWidth'(IntegMin) : IntegWidth'(coast_integ);
-  assign coast_loop = coast_integ_sat[IntegWidth-1-:CodeOffsetWidth];
+  // HANDOVER LOAD
+  // The closed rate goes into the integrator and onto the loop output at once,
+  // and stays there through the rest of PN_VERIFY, because acquisition drops
+  // its bin in the same cycle.
+  assign load = acq_filter_handover.valid & mode_filter_verify;
+  assign handover_integ = IntegWidth'(acq_filter_handover.rate) <<< IntegFracBits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (load) begin
+      loaded_q <= 1'b1;
+    end else if (!mode_filter_verify) begin
+      loaded_q <= 1'b0;
+    end
+  end
+
+  assign keep = loaded_q & mode_filter_verify;
 
   // COMMIT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -350,15 +361,26 @@ module apd_dll_filter
       filter_codegen_loop_q  <= '0;
       filter_codegen_aid_q   <= '0;
       filter_hostif_status_q <= '0;
-    end else if (mode_filter_off) begin
-      integ_q                <= mode_filter_coast ? coast_integ_sat : '0;
+    end else if (load) begin
+      integ_q                <= handover_integ;
       engaged_q              <= 1'b0;
       reference_q            <= '0;
       smooth_q               <= '0;
       settle_count_q         <= '0;
       hold_count_q           <= '0;
       ladder_count_q         <= '0;
-      filter_codegen_loop_q  <= mode_filter_coast ? coast_loop : '0;
+      filter_codegen_loop_q  <= acq_filter_handover.rate;
+      filter_codegen_aid_q   <= '0;
+      filter_hostif_status_q <= '0;
+    end else if (mode_filter_off) begin
+      integ_q                <= keep ? integ_q : '0;
+      engaged_q              <= 1'b0;
+      reference_q            <= '0;
+      smooth_q               <= '0;
+      settle_count_q         <= '0;
+      hold_count_q           <= '0;
+      ladder_count_q         <= '0;
+      filter_codegen_loop_q  <= keep ? filter_codegen_loop_q : '0;
       filter_codegen_aid_q   <= '0;
       filter_hostif_status_q <= '0;
     end else if (timer_filter_commit) begin

@@ -417,7 +417,7 @@ int main(int argc, char** argv) {
   top->clk = 0;
   top->codegen_carrier_replica = 0;
   top->symsync_carrier_hsym = 0;
-  top->supervisor_carrier_ctrl = static_cast<uint8_t>(kCodePullin << 3);
+  top->supervisor_carrier_ctrl = static_cast<uint8_t>(kCodePullin << 4);
   for (int cycle = 0; cycle < 4; ++cycle) {
     top->clk = 0;
     top->eval();
@@ -429,6 +429,10 @@ int main(int argc, char** argv) {
   int state = kCodePullin;
   bool entry = true;
   uint64_t cycle = 0;
+  // Averaged Doppler word: it may change only within a few cycles of a held update
+  bool locks_held = false, held_before = false, reset_before = false;
+  int32_t last_average = 0;
+  uint64_t average_changes_unheld = 0;
   uint64_t pullin_hsyms = 0;
   uint64_t prompt_count = 0;
   uint64_t prompt_errors = 0;
@@ -572,7 +576,10 @@ int main(int argc, char** argv) {
       top->codegen_carrier_replica = slot_cycle == 0 ? pack_replica(sample) : 0;
       const bool hsym = sample.ends_half_symbol && slot_cycle == 2 + hsym_delay;
       top->symsync_carrier_hsym = hsym ? static_cast<uint8_t>(2 | (sample.second_half ? 1 : 0)) : 0;
-      top->supervisor_carrier_ctrl = static_cast<uint8_t>((state << 3) | (entry ? 4 : 0) | (fast ? 1 : 0));
+      // The locks are held in track while carrier lock is asserted, as the supervisor sees them
+      locks_held = state >= kCarrierTrack && !fast && top->carrier_supervisor_lock;
+      top->supervisor_carrier_ctrl =
+          static_cast<uint8_t>((state << 4) | (entry ? 8 : 0) | (fast ? 2 : 0) | (locks_held ? 1 : 0));
       top->supervisor_carrier_reacq = static_cast<uint64_t>(static_cast<uint32_t>(dropout_stored));
       entry = false;
       ++cycles_in_state;
@@ -738,9 +745,17 @@ int main(int argc, char** argv) {
       last_prelock = prelock;
       last_lock = lock;
 
-      const int falselocks = static_cast<int>(top->carrier_hostif_status[0] & 0xff);
-      const int metric_read = static_cast<int16_t>((top->carrier_hostif_status[0] >> 24) |
-                                                    ((top->carrier_hostif_status[1] & 0xff) << 8));
+      // Status words, least significant first: doppler_avg, then falselock_count, arm_gain and
+      // lock_metric
+      const int falselocks = static_cast<int>(top->carrier_hostif_status[1] & 0xff);
+      const int metric_read = static_cast<int16_t>((top->carrier_hostif_status[1] >> 24) |
+                                                    ((top->carrier_hostif_status[2] & 0xff) << 8));
+      const int32_t doppler_average = static_cast<int32_t>(top->carrier_hostif_status[0]);
+      // The mean takes an update two cycles after the Doppler load, with the locks of the cycle between
+      if (doppler_average != last_average && !held_before && !in_reset && !reset_before) ++average_changes_unheld;
+      last_average = doppler_average;
+      reset_before = in_reset;
+      held_before = locks_held;
       if (metric_read != metric_now) {
         if (verify_dump_open) {
           verify_metrics.push_back(metric_read / 32768.0);
@@ -848,7 +863,7 @@ int main(int argc, char** argv) {
       if (++trace_count == kHoldBlock) {
         report.note("trace %.4f s %s: NCO %+.1f Hz from the signal, mean cos 2phi %+.3f, arm gain %.3f, prelock %d",
                     now, state_name(state), trace_sum / kHoldBlock, trace_phase / kHoldBlock,
-                    ((top->carrier_hostif_status[0] >> 8) & 0xffff) / 4096.0,
+                    ((top->carrier_hostif_status[1] >> 8) & 0xffff) / 4096.0,
                     static_cast<int>(top->carrier_supervisor_prelock));
         trace_sum = trace_phase = 0.0;
         trace_count = 0;
@@ -980,6 +995,13 @@ int main(int argc, char** argv) {
   }
   CHECK(prompt_count > 0 && prompt_errors == 0, "every prompt matches the despreader arithmetic");
   CHECK(!doppler_nonzero_early, "Doppler word is zero in CODE_PULLIN");
+  {
+    const int32_t average = static_cast<int32_t>(top->carrier_hostif_status[0]);
+    report.note("averaged Doppler word %.1f Hz, Doppler word %.1f Hz at the end", average * kDopplerLsb,
+                static_cast<int32_t>(top->carrier_chain_doppler) * kDopplerLsb);
+    CHECK(average_changes_unheld == 0, "averaged Doppler word frozen while the locks are not held (%llu changes)",
+          static_cast<unsigned long long>(average_changes_unheld));
+  }
   // The saturation case holds the Doppler word at zero, so it checks only the flag latency, and an
   // open-loop fast pass that times out can pass without a preliminary lock
   CHECK((doppler_updates > 0 || s.name == "saturate") && (flag_changes > 0 || s.name == "fast") &&

@@ -23,6 +23,7 @@ module apd_tb_codegen
     input  logic                              ctrl_entry,
     input  logic                              ctrl_dttl_restart,
     input  logic                              ctrl_fast_reacq,
+    input  logic                              ctrl_locks_held,
     input  logic                              reacq_coast,
     // RATE OFFSETS AND SLEW
     input  logic signed [CodeOffsetWidth-1:0] rate_bin,
@@ -46,7 +47,8 @@ module apd_tb_codegen
     output logic        [  HalfChipWidth-1:0] rep_phase,
     // STATUS
     output logic        [CodePeriodWidth-1:0] status_code_chip,
-    output logic        [CodeOffsetWidth-1:0] status_rate_offset
+    output logic        [CodeOffsetWidth-1:0] status_rate_offset,
+    output logic signed [CodeOffsetWidth-1:0] coast_rate
 );
 
   bb_t             frontend_codegen_bb;
@@ -80,6 +82,7 @@ module apd_tb_codegen
     supervisor_codegen_ctrl.entry        = ctrl_entry;
     supervisor_codegen_ctrl.dttl_restart = ctrl_dttl_restart;
     supervisor_codegen_ctrl.fast_reacq   = ctrl_fast_reacq;
+    supervisor_codegen_ctrl.locks_held   = ctrl_locks_held;
 
     supervisor_codegen_reacq             = '0;
     supervisor_codegen_reacq.coast       = reacq_coast;
@@ -104,6 +107,7 @@ module apd_tb_codegen
       .acq_codegen_slew        (acq_codegen_slew),
       .codegen_acq_slew_busy   (slew_busy),
       .codegen_chain_replica   (codegen_chain_replica),
+      .codegen_chain_coast_rate(coast_rate),
       .codegen_hostif_status   (codegen_hostif_status)
   );
 

@@ -15,7 +15,7 @@ using namespace apd;
 
 namespace {
 
-constexpr int kIdle = 0;
+constexpr int kIdle = 0, kPnSearch = 2;
 constexpr double kBasebandRate = 1e9 / 48.0;
 
 uint64_t rate_word(double chips_per_second) {
@@ -126,6 +126,9 @@ int main(int argc, char **argv) {
   const uint64_t idle_pulses = cases.unsigned_integer("idle_pulses", 0);
   const uint64_t idle_pulse_max = cases.unsigned_integer("idle_pulse_max", 100);
   const uint64_t coast_pulses = cases.unsigned_integer("coast_pulses", 0);
+  // Locks held outside every coast, except in short random drops
+  const bool locks_held = cases.integer("locks_held", 0) != 0;
+  const uint64_t hold_drops = cases.unsigned_integer("hold_drops", 0);
   const uint64_t reset_at = cases.unsigned_integer("reset_at", 0);  // reset in mid-run, 0 for none
   const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
   const bool count_check = cases.integer("count_check", 0) != 0;
@@ -160,6 +163,9 @@ int main(int argc, char **argv) {
   std::vector<uint64_t> coast_starts;
   for (uint64_t n = 0; n < coast_pulses; ++n) coast_starts.push_back(random.range(idle_cycles + 1000, cycles - 1000));
   uint64_t coast_until = 0, coast_samples = 0;
+  std::vector<uint64_t> drop_starts;
+  for (uint64_t n = 0; n < hold_drops; ++n) drop_starts.push_back(random.range(idle_cycles + 1000, cycles - 1000));
+  uint64_t drop_until = 0, coast_rate_checks = 0, coast_rate_nonzero = 0;
   std::vector<uint64_t> slew_times;
   for (uint64_t n = 0; n < slews.count; ++n) slew_times.push_back(random.range(idle_cycles + 500, cycles - 1000));
 
@@ -186,6 +192,7 @@ int main(int argc, char **argv) {
     bench->ctrl_entry = 0;
     bench->ctrl_dttl_restart = 0;
     bench->ctrl_fast_reacq = inputs.coast;
+    bench->ctrl_locks_held = inputs.locks_held;
     bench->reacq_coast = inputs.coast;
     bench->rate_bin = static_cast<uint64_t>(inputs.bin) & unsigned_max(36);
     bench->rate_loop = static_cast<uint64_t>(inputs.loop) & unsigned_max(36);
@@ -359,6 +366,10 @@ int main(int argc, char **argv) {
     for (uint64_t at : coast_starts)
       if (at == cycle) coast_until = cycle + random.range(16, 3000);
     in.coast = !in.idle && cycle < coast_until;
+    for (uint64_t at : drop_starts)
+      if (at == cycle) drop_until = cycle + random.range(1, 400);
+    in.locks_held = locks_held && !in.coast && cycle >= drop_until;
+    in.search = state == kPnSearch;
     in.valid = (cycle % 16) == slot_phase;
     if (in.valid && in.coast) ++coast_samples;
     if (in.valid) {
@@ -406,6 +417,11 @@ int main(int argc, char **argv) {
     busy_before = busy_now;
 
     // COMPARE
+    const int64_t coast_rate = signed_bits_of(bench->coast_rate, 0, 36);
+    board.check(coast_rate == model.coast_rate(), "cycle %llu coast rate %lld expected %lld", (unsigned long long)cycle,
+                (long long)coast_rate, (long long)model.coast_rate());
+    ++coast_rate_checks;
+    if (coast_rate != 0) ++coast_rate_nonzero;
     board.check(bench->slew_busy == model.busy(), "cycle %llu busy %d expected %d", (unsigned long long)cycle,
                 bench->slew_busy, model.busy());
     const Replica &expect = model.replica();
@@ -513,6 +529,10 @@ int main(int argc, char **argv) {
   if (coast_pulses) {
     std::printf("%llu samples taken while coasting\n", (unsigned long long)coast_samples);
     if (coast_samples == 0) finish_fail("no sample while coasting");
+    std::printf("coast rate compared in %llu cycles, nonzero in %llu, %llu samples in the mean\n",
+                (unsigned long long)coast_rate_checks, (unsigned long long)coast_rate_nonzero,
+                (unsigned long long)model.coast_mean_samples());
+    if (locks_held && coast_rate_nonzero == 0) finish_fail("the coast rate never left zero");
   }
   if (reset_at) std::printf("reset in mid-run before cycle %llu, %llu cycles checked in reset\n",
                           (unsigned long long)reset_cycle, (unsigned long long)reset_checks);

@@ -30,6 +30,8 @@ module apd_tb_dll
     input  logic        [                3:0] ctrl_state,
     input  logic                              ctrl_entry,
     input  logic                              ctrl_fast_reacq,
+    input  logic                              handover_valid,
+    input  logic signed [CodeOffsetWidth-1:0] handover_rate,
     input  logic signed [   DopplerWidth-1:0] doppler,
     // OUTPUTS
     output logic signed [CodeOffsetWidth-1:0] rate_loop,
@@ -44,6 +46,7 @@ module apd_tb_dll
   dll_cfg_t    hostif_dll_cfg;
   sup_ctrl_t   supervisor_dll_ctrl;
   dll_status_t dll_hostif_status;
+  code_rate_t  acq_dll_handover;
 
   // INPUT BUNDLES
   always_comb begin
@@ -77,6 +80,9 @@ module apd_tb_dll
     supervisor_dll_ctrl.state      = rx_state_e'(ctrl_state);
     supervisor_dll_ctrl.entry      = ctrl_entry;
     supervisor_dll_ctrl.fast_reacq = ctrl_fast_reacq;
+
+    acq_dll_handover.valid         = handover_valid;
+    acq_dll_handover.rate          = handover_rate;
   end
 
   // UNIT
@@ -86,6 +92,7 @@ module apd_tb_dll
       .codegen_dll_replica   (codegen_dll_replica),
       .symsync_dll_hsym      (symsync_dll_hsym),
       .hostif_dll_cfg        (hostif_dll_cfg),
+      .acq_dll_handover      (acq_dll_handover),
       .supervisor_dll_ctrl   (supervisor_dll_ctrl),
       .carrier_dll_doppler   (doppler),
       .dll_codegen_loop      (rate_loop),

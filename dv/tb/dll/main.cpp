@@ -85,6 +85,8 @@ int main(int argc, char **argv) {
   const uint64_t reset_cycles = cases.unsigned_integer("reset_cycles", 5);
   const uint64_t wide_starts = cases.unsigned_integer("wide_starts", 0);  // whole wide starts the run must make
   const int64_t bin = cases.integer("bin", 0);  // code-rate bin, 2^-48 half-chip per sample
+  // A fast pass hands over the coast rate plus this residual
+  const int64_t handover_residual = cases.integer("handover_residual", 0);
   const std::vector<StateStep> schedule = parse_schedule(cases.text("states", "3@0 4@1000"));
   RandomSource random(seed);
 
@@ -125,10 +127,10 @@ int main(int argc, char **argv) {
 
   int state = kIdle;
   bool fast = false;
-  uint64_t coast_cycles = 0, coast_exits = 0, rate_checks = 0;
-  bool coasted = false;
-  int64_t held_rate = 0, coast_share = 0;
-  int64_t last_integrator = 0, last_aid = 0;  // design status before the coast
+  uint64_t coast_cycles = 0, handovers = 0, rate_checks = 0;
+  bool bin_dropped = false;  // acquisition drives a zero bin from the handover to the next search
+  bool handed_over = false;
+  int64_t handover_rate = 0;
   int32_t doppler = static_cast<int32_t>(doppler_start);
   bool hsym_second = false;
   int64_t hsym_at = -1;
@@ -156,38 +158,46 @@ int main(int argc, char **argv) {
     // SUPERVISOR AND DOPPLER
     for (const StateStep &step : schedule) {
       if (step.cycle == cycle) {
-        if (fast && state == 3 && step.state == 4) ++coast_exits;
         state = step.state;
         fast = step.fast;
       }
     }
+    if (state <= 2) bin_dropped = false;
     bench->ctrl_state = state;
     bench->ctrl_entry = 0;
     bench->ctrl_fast_reacq = fast;
 
+    // HANDOVER
+    // In the last cycle of PN_VERIFY the closed rate comes with the verify pass: the bin in a
+    // full pass, the coast rate plus a residual in a fast pass.
+    bool handover = false;
+    for (const StateStep &step : schedule) {
+      if (step.cycle == cycle + 1 && state == 3 && step.state == 4) handover = true;
+    }
+    bench->handover_valid = handover;
+    if (handover) {
+      handover_rate = fast ? replica.coast_rate() + handover_residual : bin;
+      bench->handover_rate = static_cast<uint64_t>(handover_rate) & unsigned_max(36);
+      ++handovers;
+    }
+
     // BASEBAND INTO THE CODE GENERATOR
     code_in.idle = state == kIdle;
+    code_in.search = state == 2;
+    code_in.locks_held = state >= 4;
     code_in.valid = (cycle % 16) == slot_phase;
     code_in.loop = signed_bits_of(bench->rate_loop, 0, 36);
     code_in.aid = signed_bits_of(bench->rate_aid, 0, 36);
-    code_in.bin = bin;
+    code_in.bin = bin_dropped ? 0 : bin;
     code_in.coast = fast && state == 3;
-    const int64_t coast_rate = replica.status_rate_offset();
-    if (code_in.coast) {
-      if (!coasted) coast_share = bin + last_integrator + last_aid;
-      ++coast_cycles;
-      coasted = true;
-      held_rate = coast_rate;
-    } else if (coasted && code_in.valid) {
-      // The coast runs at the bin plus the integrator and aiding terms before it, and the
-      // first sample after it continues at that rate
+    if (code_in.coast) ++coast_cycles;
+    if (handed_over && code_in.valid) {
+      // The first sample after the handover runs at exactly the handed-over rate
       const int64_t total = code_in.bin + code_in.loop + code_in.aid;
       ++rate_checks;
-      board.check(held_rate == coast_share, "cycle %llu coast rate %lld, bin + integrator + aid %lld",
-                  (unsigned long long)cycle, (long long)held_rate, (long long)coast_share);
-      board.check(total == held_rate, "cycle %llu rate after the coast %lld, held %lld", (unsigned long long)cycle,
-                  (long long)total, (long long)held_rate);
-      coasted = false;
+      board.check(total == handover_rate, "cycle %llu rate after the handover %lld, handed over %lld",
+                  (unsigned long long)cycle, (long long)total, (long long)handover_rate);
+      handed_over = false;
     }
     if (code_in.valid) {
       doppler = static_cast<int32_t>(doppler_start + std::llround(doppler_rate * static_cast<double>(cycle)));
@@ -221,7 +231,8 @@ int main(int argc, char **argv) {
     in.early = word.early;
     in.late = word.late;
     in.doppler = doppler;
-    in.fast_reacq = fast;
+    in.handover = handover;
+    in.handover_rate = handover_rate;
     if (word.valid) {
       half_symbol_phase += 1.0 / samples_per_half_symbol;
       if (half_symbol_phase >= 1.0) {
@@ -250,6 +261,10 @@ int main(int argc, char **argv) {
     replica.edge(code_in);
     model.edge(in);
     if (accepted) code_in.slew_valid = false;
+    if (handover) {
+      bin_dropped = true;
+      handed_over = true;
+    }
 
     // COMPARE
     const int64_t loop = signed_bits_of(bench->rate_loop, 0, 36);
@@ -267,10 +282,6 @@ int main(int argc, char **argv) {
     if (loop != last_loop) ++loop_changes;
     last_loop = loop;
     if (aid != 0) ++aid_nonzero;
-    if (!(fast && state == 3)) {
-      last_integrator = integrator;
-      last_aid = aid;
-    }
     if (bench->settled) ++settled_cycles;
   }
 
@@ -281,12 +292,10 @@ int main(int argc, char **argv) {
               "aid %lld\n",
               (unsigned long long)loop_changes, (unsigned long long)aid_nonzero, (unsigned long long)settled_cycles,
               (long long)model.loop(), (long long)model.aid());
-  if (coast_exits) {
-    std::printf("fast passes %llu, coast cycles %llu, rate compared after %llu coasts\n",
-                (unsigned long long)coast_exits, (unsigned long long)coast_cycles, (unsigned long long)rate_checks);
-    if (rate_checks != coast_exits) finish_fail("%llu coasts ended, %llu rate checks", (unsigned long long)coast_exits,
-                                                (unsigned long long)rate_checks);
-  }
+  std::printf("handovers %llu, coast cycles %llu, rate compared after %llu handovers\n",
+              (unsigned long long)handovers, (unsigned long long)coast_cycles, (unsigned long long)rate_checks);
+  if (rate_checks != handovers)
+    finish_fail("%llu handovers, %llu rate checks", (unsigned long long)handovers, (unsigned long long)rate_checks);
   if (reset_at) std::printf("reset in mid-run at cycle %llu, %llu cycles checked in reset\n",
                           (unsigned long long)reset_at, (unsigned long long)reset_checks);
   std::printf("checks %llu, mismatches %llu\n", (unsigned long long)board.compared(),

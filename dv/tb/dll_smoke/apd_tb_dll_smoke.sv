@@ -12,11 +12,13 @@ module apd_tb_dll_smoke
     input  hsym_t                                 tb_dll_hsym,
     input  logic signed     [   DopplerWidth-1:0] tb_dll_doppler,
     input  logic signed     [CodeOffsetWidth-1:0] tb_codegen_bin,
+    input  code_rate_t                            tb_dll_handover,
     output replica_t                              codegen_tb_replica,
     output logic signed     [CodeOffsetWidth-1:0] dll_tb_loop,
     output logic signed     [CodeOffsetWidth-1:0] dll_tb_aid,
     output logic                                  dll_tb_settled,
     output dll_status_t                           dll_tb_status,
+    output logic signed     [CodeOffsetWidth-1:0] codegen_tb_coast_rate,
     output codegen_status_t                       codegen_tb_status
 );
 
@@ -40,6 +42,7 @@ module apd_tb_dll_smoke
       .acq_codegen_slew        ('0),
       .codegen_acq_slew_busy   (codegen_tb_busy),
       .codegen_chain_replica   (codegen_tb_replica),
+      .codegen_chain_coast_rate(codegen_tb_coast_rate),
       .codegen_hostif_status   (codegen_tb_status)
   );
 
@@ -49,6 +52,7 @@ module apd_tb_dll_smoke
       .codegen_dll_replica   (codegen_tb_replica),
       .symsync_dll_hsym      (tb_dll_hsym),
       .hostif_dll_cfg        (tb_dll_cfg),
+      .acq_dll_handover      (tb_dll_handover),
       .supervisor_dll_ctrl   (tb_chain_ctrl),
       .carrier_dll_doppler   (tb_dll_doppler),
       .dll_codegen_loop      (dll_tb_loop),

@@ -32,6 +32,7 @@ constexpr int64_t kNcoOne = int64_t{1} << 48;
 
 enum RxState : int {
   kIdle = 0,
+  kPnSearch = 2,
   kPnVerify = 3,
   kCodePullin = 4,
   kCarrierSweep = 5,
@@ -264,8 +265,9 @@ int main(int argc, char** argv) {
   dut->tb_dll_hsym = 0;
   dut->tb_dll_doppler = 0;
   dut->tb_chain_bb = 0;
-  dut->tb_chain_ctrl = kIdle << 3;
+  dut->tb_chain_ctrl = kIdle << 4;
   dut->tb_chain_coast = 0;
+  dut->tb_dll_handover = 0;
   dut->rst_n = 0;
   dut->clk = 0;
   dut->eval();
@@ -321,11 +323,19 @@ int main(int argc, char** argv) {
   bool coasting = false;
   bool coast_seen = false;
   int64_t coast_offset = 0;  // rate offset of the latest coast sample
-  int64_t coast_share = 0;   // bin + integrator + aid when the coast began
-  int64_t last_integrator = 0, last_aid = 0;
-  uint64_t coast_exits = 0, coast_share_failures = 0;
+  uint64_t coast_exits = 0, coast_mean_failures = 0, coast_samples = 0;
   int64_t worst_coast_step = 0;
   double coast_rate_chips = 0.0, coast_true_chips = 0.0;
+  // Acquisition drops its bin at the handover, and the loop holds the handed-over rate
+  bool bin_active = true;
+  bool handover_pending = false;
+  bool handed_over = false;
+  int64_t handover_rate = 0;
+  uint64_t handovers = 0, handover_failures = 0;
+  // Mean of the applied offset over samples with every lock held, 2^-20 units: weight 2^-k
+  // after 2^k samples, down to 2^-20
+  int64_t mean = 0;
+  uint64_t mean_count = 0;
 
   for (uint64_t cycle = 0; cycle < total_cycles; ++cycle) {
     if (watchdog.expired(cycle)) {
@@ -335,14 +345,12 @@ int main(int argc, char** argv) {
     const double time = cycle / kClock;
     const int slot = static_cast<int>(cycle % kSlot);
 
-    // Loop state that the next coast starts from
-    if (!coasting) {
-      last_integrator = sign_extend(field(dut->dll_tb_status, 0, 36), 36);
-      last_aid = sign_extend(dut->dll_tb_aid, 36);
-    }
-
     // RECEIVE STATE
+    // A pass leaves PN_VERIFY one cycle after the handover, as the supervisor does after the
+    // verify pass.
+    bool handover = false;
     if (cycle == start_cycle) state = kPnVerify;
+    if (cycle + 1 == start_cycle + 8 * kSlot) handover = true;
     if (cycle == start_cycle + 8 * kSlot) state = kCodePullin;
     if (track_at >= 0 && !fast_done && time >= track_at - verify_time && state < kCarrierVerify &&
         state >= kCodePullin && (loss_at < 0 || time < loss_at)) {
@@ -361,8 +369,14 @@ int main(int argc, char** argv) {
       fast = true;
     }
     if (fast && state == kPnVerify && time >= fast_at + coast_time) {
-      state = kCodePullin;
-      fast_done = true;
+      if (handover_pending) {
+        state = kCodePullin;
+        fast_done = true;
+        handover_pending = false;
+      } else {
+        handover = true;
+        handover_pending = true;
+      }
     }
     if (fast && state == kCodePullin && retrack_at >= 0 && time >= retrack_at - verify_time) {
       state = kCarrierVerify;
@@ -372,8 +386,22 @@ int main(int argc, char** argv) {
       fast = false;
     }
     coasting = fast && state == kPnVerify;
-    dut->tb_chain_ctrl = static_cast<uint8_t>(state << 3 | (fast ? 1 : 0));
+    const bool locks_held = state >= kCodePullin;
+    dut->tb_chain_ctrl = static_cast<uint8_t>(state << 4 | (fast ? 2 : 0) | (locks_held ? 1 : 0));
     dut->tb_chain_coast = coasting;
+    dut->tb_codegen_bin = static_cast<uint64_t>(bin_active ? bin_word : 0) & ((uint64_t{1} << 36) - 1);
+    const int64_t coast_rate = sign_extend(dut->codegen_tb_coast_rate, 36);
+    if (handover) {
+      handover_rate = fast ? coast_rate : bin_word;
+      dut->tb_dll_handover = (uint64_t{1} << 36) | (static_cast<uint64_t>(handover_rate) & ((uint64_t{1} << 36) - 1));
+      ++handovers;
+    } else {
+      dut->tb_dll_handover = 0;
+    }
+    if (state <= kPnSearch) {
+      mean = 0;
+      mean_count = 0;
+    }
 
     // CARRIER WORD
     const double true_doppler = doppler0 + doppler_rate * time;
@@ -418,7 +446,9 @@ int main(int argc, char** argv) {
             error_peak = std::max(error_peak, std::fabs(error));
             error_magnitude_sum += std::fabs(error);
             ++error_count;
-            const int64_t offset = bin_word + sign_extend(dut->dll_tb_loop, 36) + sign_extend(dut->dll_tb_aid, 36);
+            const int64_t offset = (coasting ? coast_rate
+                                             : (bin_active ? bin_word : 0) + sign_extend(dut->dll_tb_loop, 36) +
+                                                   sign_extend(dut->dll_tb_aid, 36));
             rate_sum += offset * std::ldexp(1.0, -48) * kSampleRate / 2.0;
             true_rate_sum += chip_rate * true_doppler / kCarrier;
           }
@@ -475,21 +505,44 @@ int main(int argc, char** argv) {
           shaped = std::max(-127, std::min(127, shaped));
           replica_expect.push_back({h, chip_at(h + 1), chip_at(h), chip_at(h - 1), shaped});
         }
-        // The coast keeps the bin and runs on the loop's integrator share
-        const int64_t offset = bin_word + sign_extend(dut->dll_tb_loop, 36) + sign_extend(dut->dll_tb_aid, 36);
+        // A coast runs at the coast rate alone, which must be the mean of the offsets applied
+        // while every lock held. Otherwise the bin, while acquisition drives it, the loop and the
+        // aiding term add up.
+        const int64_t offset = coasting ? coast_rate
+                                        : (bin_active ? bin_word : 0) + sign_extend(dut->dll_tb_loop, 36) +
+                                              sign_extend(dut->dll_tb_aid, 36);
         int64_t increment = chip_rate_word + offset;
         increment = std::max<int64_t>(0, std::min<int64_t>(increment, kNcoOne - 1));
         if (coasting) {
-          if (!coast_seen) coast_share = bin_word + last_integrator + last_aid;
+          ++coast_samples;
+          if (coast_rate != (mean >> 20)) {
+            if (coast_mean_failures == 0)
+              report.note("coast rate %lld, mean of the applied offsets %lld over %llu samples",
+                          static_cast<long long>(coast_rate), static_cast<long long>(mean >> 20),
+                          static_cast<unsigned long long>(mean_count));
+            ++coast_mean_failures;
+          }
           coast_seen = true;
           coast_offset = offset;
         } else if (coast_seen) {
-          worst_coast_step = std::max<int64_t>(worst_coast_step, std::llabs(offset - coast_offset));
-          if (coast_offset != coast_share) ++coast_share_failures;
           coast_rate_chips = coast_offset * std::ldexp(1.0, -48) * kSampleRate / 2.0;
           coast_true_chips = chip_rate * true_doppler / kCarrier;
           ++coast_exits;
           coast_seen = false;
+        }
+        if (handed_over) {
+          // The first sample after the handover runs at exactly the handed-over rate
+          worst_coast_step = std::max<int64_t>(worst_coast_step, std::llabs(offset - handover_rate));
+          if (offset != handover_rate) ++handover_failures;
+          handed_over = false;
+        }
+        if (locks_held && !coasting) {
+          mean_count = std::min<uint64_t>(mean_count + 1, (uint64_t{1} << 21) - 1);
+          int shift = 0;
+          while (shift < 20 && (mean_count >> (shift + 1)) != 0) ++shift;
+          const int64_t limit = (int64_t{1} << 35) - 1;  // the mean takes the offset saturated to 36 bits
+          const int64_t taken = std::max(-limit - 1, std::min(limit, offset));
+          mean += ((taken * (int64_t{1} << 20)) - mean) >> shift;
         }
         rep_position += increment;
         rx_position += static_cast<__int128>(std::llround(code_rate * kNcoOne));
@@ -563,6 +616,10 @@ int main(int argc, char** argv) {
     dut->eval();
     dut->clk = 1;
     dut->eval();
+    if (handover) {
+      bin_active = false;
+      handed_over = true;
+    }
 
     // OUTPUTS AFTER THE EDGE
     const int64_t loop = sign_extend(dut->dll_tb_loop, 36);
@@ -581,7 +638,7 @@ int main(int argc, char** argv) {
       ++timing_failures;
     }
     last_loop = loop;
-    if (state < kCodePullin && !coasting && cycle > start_cycle + 2) {
+    if (state < kCodePullin && !coasting && !handover && cycle > start_cycle + 2) {
       CHECK(dut->dll_tb_loop == 0 && dut->dll_tb_aid == 0 && !dut->dll_tb_settled,
             "outputs zero below CODE_PULLIN at cycle %llu", static_cast<unsigned long long>(cycle));
     }
@@ -610,12 +667,19 @@ int main(int argc, char** argv) {
   CHECK(replica_failures == 0, "replica phase, chips and shaped value follow the rate words (%llu mismatches)",
         static_cast<unsigned long long>(replica_failures));
   if (fast_at >= 0) {
-    report.note("fast passes %llu, largest code-rate step when the coast ended %lld (2^-48 half-chip per sample)",
-                static_cast<unsigned long long>(coast_exits), static_cast<long long>(worst_coast_step));
+    report.note("fast passes %llu, coast samples %llu", static_cast<unsigned long long>(coast_exits),
+                static_cast<unsigned long long>(coast_samples));
     report.note("coast rate %.2f chip/s, true %.2f chip/s", coast_rate_chips, coast_true_chips);
     CHECK(coast_exits == 1, "one coast ended (%llu)", static_cast<unsigned long long>(coast_exits));
-    CHECK(coast_share_failures == 0, "coast rate is the bin plus the integrator and aiding terms before it");
-    CHECK(worst_coast_step == 0, "code rate continuous when the coast ends (step %lld)",
+    CHECK(coast_samples > 0 && coast_mean_failures == 0,
+          "every coast sample runs at the mean of the offsets applied with the locks held (%llu differ)",
+          static_cast<unsigned long long>(coast_mean_failures));
+  }
+  {
+    const uint64_t expected = fast_at >= 0 ? 2 : 1;
+    CHECK(handovers == expected, "%llu handovers (%llu expected)", static_cast<unsigned long long>(handovers),
+          static_cast<unsigned long long>(expected));
+    CHECK(handover_failures == 0, "the first sample after every handover runs at the handed-over rate (step %lld)",
           static_cast<long long>(worst_coast_step));
   }
   if (off_at < 0) {

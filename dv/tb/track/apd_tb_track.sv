@@ -9,10 +9,13 @@ module apd_tb_track
     input  logic signed  [        BbWidth-1:0] bb_re,
     input  logic signed  [        BbWidth-1:0] bb_im,
     input  logic signed  [CodeOffsetWidth-1:0] bin,
+    input  logic                               handover_valid,
+    input  logic signed  [CodeOffsetWidth-1:0] handover_rate,
     // RECEIVE STATE
     input  logic         [                3:0] ctrl_state,
     input  logic                               ctrl_entry,
     input  logic                               ctrl_dttl_restart,
+    input  logic                               ctrl_locks_held,
     // CONFIGURATION
     input  codegen_cfg_t                       codegen_cfg,
     input  dll_cfg_t                           dll_cfg,
@@ -26,10 +29,12 @@ module apd_tb_track
     output logic         [               15:0] carrier_lock_metric,
     output logic         [               15:0] carrier_arm_gain,
     output logic         [                7:0] carrier_falselock_count,
+    output logic signed  [   DopplerWidth-1:0] carrier_doppler_avg,
     // CODE
     output logic                               code_settled,
     output logic signed  [CodeOffsetWidth-1:0] code_loop,
     output logic signed  [CodeOffsetWidth-1:0] code_aid,
+    output logic signed  [CodeOffsetWidth-1:0] code_coast_rate,
     output logic         [  HalfChipWidth-1:0] code_phase,
     output logic                               code_valid,
     // SYMBOLS
@@ -55,6 +60,8 @@ module apd_tb_track
   logic signed     [CodeOffsetWidth-1:0] dll_codegen_loop;
   logic signed     [CodeOffsetWidth-1:0] dll_codegen_aid;
   reacq_t                                supervisor_chain_reacq;
+  code_rate_t                            acq_dll_handover;
+  logic signed     [CodeOffsetWidth-1:0] codegen_chain_coast_rate;
 
   codegen_status_t                       codegen_hostif_status;
   dll_status_t                           dll_hostif_status;
@@ -71,8 +78,11 @@ module apd_tb_track
     supervisor_chain_ctrl.state        = rx_state_e'(ctrl_state);
     supervisor_chain_ctrl.entry        = ctrl_entry;
     supervisor_chain_ctrl.dttl_restart = ctrl_dttl_restart;
+    supervisor_chain_ctrl.locks_held   = ctrl_locks_held;
     acq_codegen_slew                   = '0;
     supervisor_chain_reacq             = '0;
+    acq_dll_handover.valid             = handover_valid;
+    acq_dll_handover.rate              = handover_rate;
   end
 
   // CODE GENERATOR
@@ -88,6 +98,7 @@ module apd_tb_track
       .acq_codegen_slew       (acq_codegen_slew),
       .codegen_acq_slew_busy  (codegen_acq_slew_busy),
       .codegen_chain_replica  (codegen_chain_replica),
+      .codegen_chain_coast_rate(codegen_chain_coast_rate),
       .codegen_hostif_status  (codegen_hostif_status)
   );
 
@@ -98,6 +109,7 @@ module apd_tb_track
       .codegen_dll_replica   (codegen_chain_replica),
       .symsync_dll_hsym      (symsync_chain_hsym),
       .hostif_dll_cfg        (dll_cfg),
+      .acq_dll_handover      (acq_dll_handover),
       .supervisor_dll_ctrl   (supervisor_chain_ctrl),
       .carrier_dll_doppler   (doppler),
       .dll_codegen_loop      (dll_codegen_loop),
@@ -143,6 +155,8 @@ module apd_tb_track
   assign carrier_lock_metric     = carrier_hostif_status.lock_metric;
   assign carrier_arm_gain        = carrier_hostif_status.arm_gain;
   assign carrier_falselock_count = carrier_hostif_status.falselock_count;
+  assign carrier_doppler_avg     = carrier_hostif_status.doppler_avg;
+  assign code_coast_rate         = codegen_chain_coast_rate;
   assign code_loop               = dll_codegen_loop;
   assign code_aid                = dll_codegen_aid;
   assign code_phase              = codegen_chain_replica.phase;

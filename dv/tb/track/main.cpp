@@ -39,6 +39,7 @@ constexpr uint64_t kPrerollSamples = 41667;  // 2 ms of front-end output before 
 const double kRateUnit = kSampleRate / 2.0 * std::ldexp(1.0, -48);  // chip/s per code rate LSB
 
 enum RxState : int {
+  kPnVerify = 3,
   kCodePullin = 4,
   kCarrierSweep = 5,
   kCarrierVerify = 6,
@@ -49,6 +50,7 @@ enum RxState : int {
 
 const char *state_name(int state) {
   switch (state) {
+    case kPnVerify: return "PN_VERIFY";
     case kCodePullin: return "CODE_PULLIN";
     case kCarrierSweep: return "CARRIER_SWEEP";
     case kCarrierVerify: return "CARRIER_VERIFY";
@@ -298,6 +300,9 @@ struct Scenario {
   bool wait_settled;
   double transient_tol;
   double code_check_after;  // s, code error blocks that end earlier are only reported
+  double level_step_db;     // signal level step in track, noise unchanged
+  double level_step_after;  // s after the carrier settles
+  double recover_max;       // s, loop gain back within 10 % of its final value
 };
 
 std::vector<std::string> split_list(const std::string &text) {
@@ -347,6 +352,9 @@ Scenario read_scenario(const apd::Plusargs &args) {
   s.wait_settled = args.has("wait_settled");
   s.transient_tol = args.number("transient_tol", 0.25);
   s.code_check_after = args.number("code_check_after", 0.0);
+  s.level_step_db = args.number("level_step_db", 0.0);
+  s.level_step_after = args.number("level_step_after", 0.02);
+  s.recover_max = args.number("recover_max", 1.0);
   return s;
 }
 
@@ -513,7 +521,7 @@ class Source {
     const double error_model = 2.0 * kPi * (true_cycles - model_cycles_);
     const double noise_re = s_.noise_scale * kNoiseRms * noise_.normal();
     const double noise_im = s_.noise_scale * kNoiseRms * noise_.normal();
-    const double level = amplitude_ * chip * manchester;
+    const double level = amplitude_ * level_scale_ * chip * manchester;
     const auto quantize = [](double value) {
       return static_cast<int>(std::max(-2048L, std::min(2047L, std::lround(value))));
     };
@@ -584,6 +592,7 @@ class Source {
   }
 
   void add_phase_step(double radians) { step_cycles_ += radians / (2.0 * kPi); }
+  void set_level_db(double db) { level_scale_ = std::pow(10.0, db / 20.0); }
 
   // From now on the RTL and the model take their samples from the bit-true front ends. The ADC
   // signal is placed so that the centre of the chain response of each output sample sees the
@@ -644,6 +653,7 @@ class Source {
   std::vector<int> symbol_data_;
   std::vector<uint64_t> symbol_start_;
   double step_cycles_ = 0.0;
+  double level_scale_ = 1.0;
   double chip_power_ = 0.0;
   double rtl_cycles_ = 0.0, model_cycles_ = 0.0;
   std::deque<double> rtl_delay_, model_delay_;
@@ -710,8 +720,13 @@ int main(int argc, char **argv) {
   apd::RxFloat model(model_settings);
   const double half_symbol = 1.0 / (2.0 * source.symbol_rate());
   const double bin_chips = source.chip_rate() * s.offset_hz / s.rf_hz + s.bin_error;
-  top->bin = static_cast<int64_t>(std::llround(2.0 * bin_chips / kSampleRate * std::ldexp(1.0, 48))) &
-             ((int64_t{1} << 36) - 1);
+  const int64_t start_rate = std::llround(2.0 * bin_chips / kSampleRate * std::ldexp(1.0, 48));
+  // With +handover the start rate comes as the closed rate of acquisition, loaded into the code
+  // loop in the last cycle of PN_VERIFY, and the bin is zero
+  const bool handover = args.has("handover");
+  top->bin = handover ? 0 : start_rate & ((int64_t{1} << 36) - 1);
+  top->handover_valid = 0;
+  top->handover_rate = start_rate & ((int64_t{1} << 36) - 1);
   report.note("case %s: %.1f dB-Hz, offset %.1f Hz, rate %.1f Hz/s, %.0f sym/s, %.0f chip/s, seed %llu",
               s.name.c_str(), s.cn0_db, s.offset_hz, s.rate_hz_s, source.symbol_rate(),
               source.chip_rate(), static_cast<unsigned long long>(seed));
@@ -730,6 +745,7 @@ int main(int argc, char **argv) {
   top->ctrl_state = kCodePullin;
   top->ctrl_entry = 0;
   top->ctrl_dttl_restart = 0;
+  top->ctrl_locks_held = 0;
   for (int cycle = 0; cycle < 4; ++cycle) {
     top->clk = 0;
     top->eval();
@@ -742,7 +758,8 @@ int main(int argc, char **argv) {
   apd::Watchdog watchdog(total_samples * kSlot);
   apd::SpeedMeter speed;
 
-  int state = kCodePullin;
+  int state = handover ? kPnVerify : kCodePullin;
+  double signal_hz = 0.0;
   bool entry = true;
   uint64_t cycle = 0;
   uint64_t pullin_hsyms = 0;
@@ -775,6 +792,13 @@ int main(int argc, char **argv) {
   double max_code_error = 0.0;
   double start_code_error = 0.0;
 
+  // Level step and the arm gain after it, one point per millisecond
+  double level_step_time = -1.0;
+  struct GainPoint {
+    double time, gain;
+  };
+  std::vector<GainPoint> gain_trace;
+
   // Soft symbols
   struct Soft {
     uint64_t sample;
@@ -792,8 +816,19 @@ int main(int argc, char **argv) {
       report.note("%.4f s: carrier phase step of %.1f deg", now, s.step_deg[next_step]);
       ++next_step;
     }
+    if (s.level_step_db != 0.0 && level_step_time < 0.0 && settled_time >= 0.0 &&
+        now >= settled_time + s.level_step_after) {
+      source.set_level_db(s.level_step_db);
+      level_step_time = now;
+      report.note("%.4f s: signal level stepped by %.1f dB, arm gain %.4f", now, s.level_step_db,
+                  top->carrier_arm_gain / 4096.0);
+    }
+    if (level_step_time >= 0.0 && sample_index % 20833 == 0) {
+      gain_trace.push_back({now - level_step_time, top->carrier_arm_gain / 4096.0});
+    }
     const double code_position_before = source.code_position();
     const Source::Sample sample = source.next(doppler, model.doppler());
+    signal_hz = sample.frequency;
     model.add(sample.model_prompt, sample.ends_half_symbol);
 
     for (int slot_cycle = 0; slot_cycle < kSlot; ++slot_cycle) {
@@ -802,6 +837,8 @@ int main(int argc, char **argv) {
       top->bb_im = sample.im & 0xfff;
       top->ctrl_state = static_cast<uint8_t>(state);
       top->ctrl_entry = entry;
+      top->ctrl_locks_held = state >= kCarrierTrack && last_lock;
+      top->handover_valid = state == kPnVerify && slot_cycle == kSlot - 1;
       entry = false;
       top->clk = 0;
       top->eval();
@@ -846,6 +883,7 @@ int main(int argc, char **argv) {
       falselocks = top->carrier_falselock_count;
 
       int next_state = state;
+      if (top->handover_valid) next_state = kCodePullin;
       const bool pullin_done = !s.wait_settled || (top->timing_settled && top->code_settled);
       if (state == kCodePullin && pullin_hsyms >= static_cast<uint64_t>(s.pullin_hsyms) && pullin_done) {
         next_state = kCarrierSweep;
@@ -945,9 +983,46 @@ int main(int argc, char **argv) {
               sweep_time, prelock_time, lock_time, settled_time, model_settled_time);
   report.note("%d prelocks, %d failed verifications, %d lock losses, %d false locks rejected", prelocks,
               verify_failures, lock_losses, falselocks);
+  report.note("coast rate %.3f chip/s against a code Doppler of %.3f chip/s, Doppler average %.1f Hz against %.1f Hz",
+              static_cast<double>(static_cast<int64_t>(top->code_coast_rate << 28) >> 28) * kRateUnit,
+              source.chip_rate() * signal_hz / s.rf_hz, static_cast<int32_t>(top->carrier_doppler_avg) * kDopplerLsb,
+              signal_hz);
   if (!measuring_done && s.name != "beatnote") {
     report.fail("watchdog: run ended after %llu cycles before its measurement",
                 static_cast<unsigned long long>(watchdog.limit()));
+  }
+
+  // LEVEL STEP
+  if (s.level_step_db != 0.0) {
+    CHECK(level_step_time >= 0.0 && gain_trace.size() > 20, "level step applied and the arm gain traced");
+    if (gain_trace.size() > 20) {
+      // Final gain from the last 10 ms; the loop gain follows its square
+      double final_gain = 0.0;
+      for (size_t n = gain_trace.size() - 10; n < gain_trace.size(); ++n) final_gain += gain_trace[n].gain / 10.0;
+      const double before = gain_trace.front().gain;
+      // Recovered when the loop gain, averaged over 5 ms against the AGC noise, is back within 10 %
+      double recovered = -1.0;
+      for (size_t n = 4; n < gain_trace.size() && recovered < 0.0; ++n) {
+        double mean = 0.0;
+        for (size_t m = n - 4; m <= n; ++m) mean += std::pow(gain_trace[m].gain / final_gain, 2.0) / 5.0;
+        if (mean >= 0.9) recovered = gain_trace[n].time;
+      }
+      std::string profile;
+      for (size_t n = 0; n < gain_trace.size() && n <= 40; n += 5) {
+        char item[48];
+        std::snprintf(item, sizeof item, " %.0f ms %.2f", gain_trace[n].time * 1e3,
+                      std::pow(gain_trace[n].gain / final_gain, 2.0));
+        profile += item;
+      }
+      report.note("arm gain %.4f before the step, %.4f at the end (ratio %.3f, expected %.3f)", before, final_gain,
+                  final_gain / before, std::pow(10.0, -s.level_step_db / 20.0));
+      report.note("loop gain against its final value:%s", profile.c_str());
+      report.note("loop gain within 10 %% of its final value %.1f ms after the step (5 ms mean)", recovered * 1e3);
+      CHECK(recovered >= 0.0 && recovered <= s.recover_max,
+            "arm gain recovered within %.0f ms of the level step (%.1f ms)", s.recover_max * 1e3, recovered * 1e3);
+      CHECK(std::fabs(final_gain / before / std::pow(10.0, -s.level_step_db / 20.0) - 1.0) < 0.1,
+            "arm gain settles at the level ratio");
+    }
   }
 
   // CHECKS
