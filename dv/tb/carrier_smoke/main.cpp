@@ -525,6 +525,7 @@ int main(int argc, char** argv) {
   // Lock metric of each long dump that reaches the status. A failed verify dump never does, because
   // the return to CARRIER_SWEEP restarts the detector before the metric is formed.
   std::vector<double> verify_metrics, monitor_metrics;
+  int verify_retries = 0;
   bool verify_dump_open = false;
 
   // Sweep capture, from 0.5 ms means of the Doppler word against the signal before the first lock
@@ -760,6 +761,11 @@ int main(int argc, char** argv) {
         if (verify_dump_open) {
           verify_metrics.push_back(metric_read / 32768.0);
           verify_dump_open = false;
+          // A near miss keeps preliminary lock for a second dump at the frequency the loop holds
+          if (prelock && !lock) {
+            ++verify_retries;
+            report.note("verify dump taken again at %.4f s after C/P %.4f", now, metric_read / 32768.0);
+          }
         } else if (lock_seen && state >= kCarrierTrack) {
           monitor_metrics.push_back(metric_read / 32768.0);
         }
@@ -965,6 +971,11 @@ int main(int argc, char** argv) {
   report.note("acquisition: %d preliminary locks, %d failed verifications (%d within %.0f Hz of the signal), "
               "%d locks away from the signal, CARRIER_TRACK %.4f s after the sweep started",
               prelock_rises, failed_verifications, near_failures, s.near_hz, far_locks, time_to_track);
+  report.note("%d verify dumps taken a second time", verify_retries);
+  if (args.has("retry_min")) {
+    CHECK(verify_retries >= args.integer("retry_min", 1), "a verify dump was taken a second time (%d)",
+          verify_retries);
+  }
   const auto summary = [&report](const char* name, const std::vector<double>& values) {
     if (values.empty()) return;
     double sum = 0.0, square = 0.0, low = values.front();

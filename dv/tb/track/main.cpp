@@ -795,7 +795,7 @@ int main(int argc, char **argv) {
   // Level step and the arm gain after it, one point per millisecond
   double level_step_time = -1.0;
   struct GainPoint {
-    double time, gain;
+    double time, gain, model;
   };
   std::vector<GainPoint> gain_trace;
 
@@ -824,7 +824,7 @@ int main(int argc, char **argv) {
                   top->carrier_arm_gain / 4096.0);
     }
     if (level_step_time >= 0.0 && sample_index % 20833 == 0) {
-      gain_trace.push_back({now - level_step_time, top->carrier_arm_gain / 4096.0});
+      gain_trace.push_back({now - level_step_time, top->carrier_arm_gain / 4096.0, model.gain()});
     }
     const double code_position_before = source.code_position();
     const Source::Sample sample = source.next(doppler, model.doppler());
@@ -996,10 +996,17 @@ int main(int argc, char **argv) {
   if (s.level_step_db != 0.0) {
     CHECK(level_step_time >= 0.0 && gain_trace.size() > 20, "level step applied and the arm gain traced");
     if (gain_trace.size() > 20) {
-      // Final gain from the last 10 ms; the loop gain follows its square
-      double final_gain = 0.0;
-      for (size_t n = gain_trace.size() - 10; n < gain_trace.size(); ++n) final_gain += gain_trace[n].gain / 10.0;
+      // Final gain from the last 100 ms, against the noise of the slow AGC; the loop gain follows its
+      // square. The model's AGC on the same samples gives the expected ratio, which includes the
+      // change of E[cos 2phi] with the C/N0.
+      const size_t tail = std::min<size_t>(100, gain_trace.size() / 2);
+      double final_gain = 0.0, final_model = 0.0;
+      for (size_t n = gain_trace.size() - tail; n < gain_trace.size(); ++n) {
+        final_gain += gain_trace[n].gain / tail;
+        final_model += gain_trace[n].model / tail;
+      }
       const double before = gain_trace.front().gain;
+      const double model_ratio = final_model / gain_trace.front().model;
       // Recovered when the loop gain, averaged over 5 ms against the AGC noise, is back within 10 %
       double recovered = -1.0;
       for (size_t n = 4; n < gain_trace.size() && recovered < 0.0; ++n) {
@@ -1014,14 +1021,15 @@ int main(int argc, char **argv) {
                       std::pow(gain_trace[n].gain / final_gain, 2.0));
         profile += item;
       }
-      report.note("arm gain %.4f before the step, %.4f at the end (ratio %.3f, expected %.3f)", before, final_gain,
-                  final_gain / before, std::pow(10.0, -s.level_step_db / 20.0));
+      report.note("arm gain %.4f before the step, %.4f over the last %zu ms (ratio %.3f, model %.3f, level %.3f)",
+                  before, final_gain, tail, final_gain / before, model_ratio, std::pow(10.0, -s.level_step_db / 20.0));
       report.note("loop gain against its final value:%s", profile.c_str());
       report.note("loop gain within 10 %% of its final value %.1f ms after the step (5 ms mean)", recovered * 1e3);
       CHECK(recovered >= 0.0 && recovered <= s.recover_max,
-            "arm gain recovered within %.0f ms of the level step (%.1f ms)", s.recover_max * 1e3, recovered * 1e3);
-      CHECK(std::fabs(final_gain / before / std::pow(10.0, -s.level_step_db / 20.0) - 1.0) < 0.1,
-            "arm gain settles at the level ratio");
+            "loop gain recovered within %.0f ms of the level step (%.1f ms)", s.recover_max * 1e3, recovered * 1e3);
+      CHECK(std::fabs(final_gain / before / model_ratio - 1.0) < 0.1,
+            "arm gain ratio across the step within 10 %% of the model's (%.3f against %.3f)", final_gain / before,
+            model_ratio);
     }
   }
 
