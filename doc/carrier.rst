@@ -18,7 +18,7 @@ Volume I" (sections 4.1 to 4.5), with the changes below:
 - the loop gain is normalized by the coherent arm power in track,
 - a split-arm frequency check rejects false locks one symbol rate off.
 
-The unit is split into four modules.
+The unit is split into five modules.
 
 ==========================  ==================================================
 Module                      Contents
@@ -28,6 +28,7 @@ Module                      Contents
 ``apd_carrier_loop``        update sequencer, arm AGC, Costas discriminator,
                             loop filter, sweep and Doppler word
 ``apd_carrier_lockdet``     lock detector dumps, false-lock check, lock flags
+``apd_carrier_average``     mean of the Doppler word while every lock holds
 ==========================  ==================================================
 
 Ports
@@ -41,7 +42,8 @@ Port                            Dir  Type                  Meaning
 ``codegen_carrier_replica``     in   ``replica_t``         baseband sample and shaped prompt
 ``symsync_carrier_hsym``        in   ``hsym_t``            half-symbol strobe
 ``hostif_carrier_cfg``          in   ``carrier_cfg_t``     run-time configuration
-``supervisor_carrier_ctrl``     in   ``sup_ctrl_t``        receive state, entry, ``fast_reacq``
+``supervisor_carrier_ctrl``     in   ``sup_ctrl_t``        receive state, entry, ``fast_reacq``,
+                                                           ``locks_held``
 ``supervisor_carrier_reacq``    in   ``reacq_t``           stored Doppler word of a fast pass
 ``carrier_chain_doppler``       out  signed [31:0]         Doppler word, NCO units
 ``carrier_chain_prompt``        out  ``prompt_t``          despread prompt, one per sample
@@ -177,6 +179,56 @@ The coherent AGC follows a signal that has faded towards its upper gain limit.
 A fade that clears lock also clears settled, so the gain climbs and later
 recovers with the fast time constant.
 
+Level steps in track
+~~~~~~~~~~~~~~~~~~~~
+
+A fade or an antenna switch can drop the signal by several dB while the noise
+stays. In CARRIER_TRACK with settled asserted the coherent AGC then runs with
+the slow shift, and the loop gain K, the square of the arm gain against its
+final value x, starts at the power ratio of the step. Near its reference the
+AGC error is ``coh_ref (1 - x²)``, so x follows
+
+.. code-block:: text
+
+   ln(x / sqrt(1 - x²)) = ln(x0 / sqrt(1 - x0²)) + c k,   c = coh_ref / 2^(agc_slow_shift + 13)
+
+over k updates, with c = 6.61e-5 at the reset values. The loop gain is back
+within 10 % of its final value (x = 0.949) after these times at 216 ksym/s:
+
+==========  =====  ==========================  ==========================
+Level step  K0     K within 10 % of final      K below 0.38 (unstable)
+==========  =====  ==========================  ==========================
+-4 dB       0.40   19,750 updates, 46 ms       never
+-6 dB       0.25   24,880 updates, 58 ms       4,560 updates, 10.6 ms
+-8.7 dB     0.135  30,680 updates, 71 ms       10,350 updates, 24 ms
+==========  =====  ==========================  ==========================
+
+BL falls with K, and the third-order loop with a = 1.1 and b = 2.4 needs
+a b K > 1, so after a drop of more than 4.2 dB it is unstable until the AGC has
+brought K above 0.38. Nothing else changes in the unit. The lock detector does
+not act on the level, V1, V2 and the settled flag keep their values, and once
+the gain has recovered the loop is the loop of the new C/N0.
+
+We measured a 6 dB drop on the tracking-subsystem bench with the baseband
+source, from 54.7 to 48.7 dB-Hz, on seed 1. Lock held in every run.
+
+- With the step 20 ms after the carrier settled, the loop gain read once per
+  millisecond was 0.24, 0.37, 0.54 and 0.76 of its final value 0, 10, 20 and
+  40 ms after the step, as the equation gives (0.25, 0.37, 0.51 and 0.77). The
+  arm gain ended at 2.03 times its value before the step, and the 2φ jitter
+  from 60 to 160 ms after the step was 20.41° against 19.00° for the
+  double-precision model (ratio 1.074).
+- With the step 150 ms after the carrier settled, past the wide start of the
+  code loop (``track_level_step_6db``), the arm gain ended at 2.18 times its
+  value before the step against 2.09 for the model's AGC on the same samples,
+  and the loop gain, averaged over 5 ms, came within 10 % of that final value
+  87 ms after the step, against the 70 ms that the test allows. The higher
+  final gain stretches the last part of the approach. The jitter from 100 to
+  200 ms after the step was 21.21° against 18.44° (ratio 1.150). A run at
+  48.7 dB-Hz from the start with no step, judged over the same window, gave
+  21.01° against 18.37° (ratio 1.144) and an arm gain 5.7 % above the model's,
+  so that excess does not come from the step. The test is a known issue.
+
 Costas discriminator
 --------------------
 
@@ -236,13 +288,30 @@ starts within the frequency change of a short dropout. CARRIER_TRACK has no
 bound, because the Doppler of a pass can drift across the whole range while it
 is tracked.
 
-Note that the bound holds V1 only. When the Costas error saturates, the
-proportional term moves the Doppler word by g1 x 32767 LSB for one update,
-which needs an arm gain far above its level on noise. The noncoherent AGC
-never reaches it below CARRIER_TRACK. After the signal is lost in
-CARRIER_TRACK the coherent AGC climbs towards its limit, and single updates can
-then move the Doppler word by up to 115 kHz (computed, not measured) until the
-supervisor leaves the state.
+The Costas error that enters the loop filter is clamped to ±1024
+(``ErrorBound``), four times its rms at the AGC levels. A locked signal gives
+at most A²/2^15, that is 256 at ``arm_ref`` and 35 at ``coh_ref``, so the clamp
+cuts only noise tails. On noise alone it clips 0.65 % of the updates, and
+because the product I·Q has long tails that removes 6 % of the error variance
+(a Monte Carlo of the product of two Gaussians, not part of the testbench).
+It exists for the arm gain. After the signal is lost in CARRIER_TRACK the coherent AGC climbs
+to its upper limit within about 0.4 ms, and that gain stays in force into the
+first updates of a following CARRIER_SWEEP. Without the clamp the error then
+saturates at ±32767, and single updates moved the Doppler word by up to
+115 kHz (computed) in track and up to 145 kHz in the fast sweep (measured at
+the top level). With the clamp the proportional term moves the Doppler word by
+at most g1 x 1024 LSB in one update:
+
+================  ========  ==============================
+Loop              g1        Largest proportional step
+================  ========  ==============================
+pull-in           118.3     121,139 LSB (9.40 kHz)
+track             45.26     46,346 LSB (3.60 kHz)
+================  ========  ==============================
+
+In the pull-in states the Doppler word then stays within 9.40 kHz plus the V1
+bound of 10.17 kHz of the sweep register (or the stored word), whatever the
+arm gain. In track V1 moves by at most g2 x 1024 LSB (2.4 Hz) per update.
 
 V1 enters CARRIER_TRACK as its average over CARRIER_VERIFY instead of its last
 value. The wide pull-in loop leaves about 100 Hz rms of noise on V1 at
@@ -363,6 +432,35 @@ The stored word sits in S rather than in V1 so that the V1 bound keeps its
 meaning, and so that a sweep after a failed fast verification starts from the
 stored word. The Doppler word is the same either way.
 
+Averaged Doppler word
+---------------------
+
+The supervisor stores the Doppler of a fast pass, and telemetry reports the
+Doppler. A single word carries the proportional term of the loop, so the unit
+keeps a mean of the word, ``doppler_avg`` in the status. It is updated only
+while the supervisor reports that every lock held at its last evaluation
+(``supervisor_carrier_ctrl.locks_held``), so it freezes at the first missed
+hold-in dwell or lock evaluation and the wander after the signal is lost never
+enters it.
+
+* A Doppler load (one per loop update) enters the mean when ``locks_held`` is
+  high in the cycle after the load.
+* With k the number of loads that have entered since the last clear, including
+  this one, and ``s = min(floor(log2 k), 12)``,
+  ``M = M + floor((D * 2^12 - M) / 2^s)``. M is 45 bits signed in 2^-12
+  Doppler LSB, so the first load sets M and the weight halves at each power of
+  two of k down to 2^-12, an exponential mean over 4096 updates (9.5 ms at
+  216 ksym/s).
+* ``doppler_avg = floor(M / 2^12)`` takes the load at the end of the second
+  cycle after it.
+* M and k are cleared in every state below PN_VERIFY.
+
+At 500 Hz/s the mean lags the word by 4.7 Hz. At the end of the tracking-subsystem
+runs ``track_pullin_handover_late`` and ``_early`` (48.3 dB-Hz) and
+``track_level_step_6db`` (48.7 dB-Hz) it read 0.4, 5.3 and 8.0 Hz below the
+signal, with the locks counted as held in CARRIER_TRACK while lock is
+asserted.
+
 Lock detector
 -------------
 
@@ -385,9 +483,13 @@ The detector runs in three phases.
   the sweep.
 - Verify. A dump of ``verify_len`` half-symbols starts with the next update.
   It passes when the ratio test with ``lock_frac`` passes and the false-lock
-  check passes. A pass asserts ``carrier_supervisor_lock``. A failure clears
-  preliminary lock, clears both loop integrators at the next update, and sends
-  the detector back to search.
+  check passes. A pass asserts ``carrier_supervisor_lock``. A dump that fails
+  the ratio test but passes half of it (512 C > f P) is verified once more.
+  The next dump starts at once, with preliminary lock still asserted and the
+  loop running on, so the frequency that the loop holds is verified again
+  before the sweep can resume. Any other failure, and a failure of that second
+  dump, clears preliminary lock, clears both loop integrators at the next
+  update, and sends the detector back to search.
 - Monitor. Dumps of ``verify_len`` with ``lock_frac`` continue while locked. A
   failed dump clears lock, preliminary lock and settled, and a passing dump sets
   lock and preliminary lock again. In CARRIER_VERIFY a failed monitor dump is a
@@ -400,6 +502,16 @@ entry into CARRIER_SWEEP and below it the detector restarts in search with
 every flag clear. The flags clear on the first clock edge after the state
 changes, and the dumps restart one edge later. A running false-lock skip
 survives the entry and is cleared only below CARRIER_SWEEP.
+
+The second verify dump is for a true lock that slips during one dump, which at
+48.3 dB-Hz and 1 dB of prompt loss failed 3 of 15 verifications with the loop
+on the signal, after which the sweep resumed a few kHz past it. Noise alone
+reaches half the threshold in about one long dump in a hundred (C/P has a
+standard deviation of 1/sqrt(8192) = 0.011 against a half threshold of 0.025),
+so the retry costs the sweep little on false preliminary locks. A verification
+takes at most two long dumps (38 ms at the design point), inside the 50 ms of
+``timeout_cverify``. A ratio pass that fails the false-lock check is never
+retried, so the protection below is unchanged.
 
 A beat note that crosses the short threshold while the sweep passes the signal
 stops the sweep with a residual frequency. If the pull-in loop does not lock in
@@ -558,6 +670,7 @@ Field                Bits    Meaning
 ``lock_metric``      16      C/P of the last long dump, signed Q1.15
 ``arm_gain``         16      AGC gain Gh, unsigned Q4.12
 ``falselock_count``  8       false locks rejected, saturating
+``doppler_avg``      32      averaged Doppler word, signed Doppler LSB
 ===================  ======  ==============================================
 
 Settings at the design point
@@ -698,13 +811,34 @@ gives.
   20 ms and lost lock at the first monitor dump. With the coherent AGC two of
   five entries at 3 kHz and 1 dB did the same.
 
+We measured the second dump with ``sweep_13k_48_loss1`` (1 dB of prompt
+loss) on seeds 31 to 38, for 0.6 s each, once on the design before it and once
+with it and the error bound. The error bound changes the loop from the first
+clipped update on, so the two runs of a seed are not paired sample for sample.
+
+=====================================  ================  ================
+Seeds 31 to 38, 48.3 dB-Hz, 1 dB loss  Before            With second dump
+=====================================  ================  ================
+verifications failed near the signal   6 (seeds 32,      0
+                                       34, 35, 36, 38)
+runs that passed the test              3 of 8            8 of 8
+runs that never reached CARRIER_TRACK  1 (seed 34)       0
+verify dumps taken a second time       none              2 (seeds 33, 37)
+median time to CARRIER_TRACK           0.135 s (7 runs)  0.126 s
+=====================================  ================  ================
+
+Seeds 33 and 37 had a first verify dump with C/P of 0.026 and 0.046 against
+the threshold of 0.051, and both locked on the second. Seed 32 failed two
+verifications away from the signal, on noise. Seeds 32, 34 and 37 are test
+cases (``sweep_13k_48_loss1_32``, ``_34`` and ``_37``).
+
 We have not changed the thresholds. With ``lock_frac`` lowered from 13 to 10
 (``+lock_frac_word=10``), the failed verifications of seeds 32 and 34 with the
 loop on the signal failed again, so in those dumps the loop slipped rather
-than meeting a threshold set too high. A narrower loop in CARRIER_VERIFY than
-the 1500 Hz pull-in loop, and a sweep that resumes from the averaged loop
-frequency after a failed verification, are the candidates. Neither has been
-tried.
+than meeting a threshold set too high. The table above was measured before
+the second verify dump and the error bound. We therefore verify a near miss
+once more with the loop running on (Lock detector), so that a slip during one
+dump no longer resumes the sweep past the signal.
 
 Noise alone gave 7 false preliminary locks in the 1.46 s of
 ``carrier_smoke.sweep_full_48``, against 7.6 from the short-dump estimate.
@@ -748,8 +882,11 @@ false point, the sweep rate) or from this document (the despreader arithmetic
 and the latencies).
 
 Every test checks the prompt value and timing of every sample, a zero Doppler
-word in CODE_PULLIN outside a fast pass, and the latencies of the Doppler word
-and the lock flags. The fast-pass tests also check the stored word on the
+word in CODE_PULLIN outside a fast pass, the latencies of the Doppler word
+and the lock flags, and that ``doppler_avg`` never changes unless the locks
+were held in the cycle after a Doppler load. The bench plays the supervisor
+and reports the locks held in CARRIER_TRACK while lock is asserted and no fast
+pass runs. The fast-pass tests also check the stored word on the
 Doppler output in every cycle of PN_VERIFY and CODE_PULLIN after the first.
 The wander tests set the proportional gain to zero, so that the Doppler word is
 S + V1 and the bound can be judged exactly. Every test reports its preliminary
@@ -784,12 +921,19 @@ wander_bound           noise only, short threshold 0.02, sweep held at zero, int
 wander_sweep           noise only, short threshold 0.02, sweep across ±4 kHz                  4 failed verifications, Doppler word
                                                                                               within the range and the bound
 phase_51               51.3 dB-Hz, 2.5 kHz, 500 Hz/s, design-point registers                  no slip, φ 5.72° rms, cos loss 0.043 dB
-sweep_13k_48           48.3 dB-Hz, 13 kHz, 500 Hz/s, design-point registers, sweep from zero  CARRIER_TRACK 0.111 s after the sweep
+sweep_13k_48           48.3 dB-Hz, 13 kHz, 500 Hz/s, design-point registers, sweep from zero  CARRIER_TRACK 0.092 s after the sweep
                                                                                               start, no failed verification, 2φ
-                                                                                              20.6° rms
-sweep_13k_48_loss1     as sweep_13k_48 with the prompt 1 dB down                              CARRIER_TRACK 0.123 s after the sweep
-                                                                                              start, no failed verification, 2φ
-                                                                                              24.8° rms
+                                                                                              17.9° rms
+sweep_13k_48_loss1     as sweep_13k_48 with the prompt 1 dB down                              CARRIER_TRACK 0.128 s after the sweep
+                                                                                              start, first verify dump C/P 0.026,
+                                                                                              locked on the second, 2φ 23.9° rms
+sweep_13k_48_loss1_32  as sweep_13k_48_loss1, seed 32                                         CARRIER_TRACK 0.164 s, two failed
+                                                                                              verifications on noise, 22.7° rms
+sweep_13k_48_loss1_34  as sweep_13k_48_loss1, seed 34                                         CARRIER_TRACK 0.123 s, no failed
+                                                                                              verification, 21.4° rms
+sweep_13k_48_loss1_37  as sweep_13k_48_loss1, seed 37, a second verify dump required          CARRIER_TRACK 0.138 s, first verify dump
+                                                                                              C/P 0.046, locked on the second,
+                                                                                              30.6° rms
 =====================  =====================================================================  ===========================================
 
 Whether a beat note crosses the short threshold depends on the carrier phase

@@ -536,7 +536,11 @@ holds only about 6 chip/s. The prompt then stays 2.3 to 3.0 dB down for one to
 three hold-in dwells, against the 1.8 dB at which a dwell misses with a
 probability of about 0.14, so two misses in a row are likely. With the wide
 start the worst window lost 0.9 to 1.4 dB. Every run reached CARRIER_TRACK. We
-therefore keep the wide start with W = 3, and the register field stays.
+therefore keep the wide start with W = 3, and the register field stays. The
+tests ``track.track_pullin_handover_late`` and ``_early`` run the 6 chip/s
+cases through the handover port with the reset values. Both pass, with the
+worst 10 ms mean code error 0.170 chip (late) and 0.138 chip (early) in the
+first 30 ms and below 0.2 chip after it.
 
 Verification notes
 ------------------

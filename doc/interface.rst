@@ -320,6 +320,66 @@ Accuracy:
   results.
 - ``CN0`` assumes that ``hsym_rate`` is the true half-symbol rate.
 
+Tracking
+--------
+
+The figures below hold with the register reset values. The unit documents (doc/dll.rst,
+doc/codegen.rst, doc/carrier.rst) give the arithmetic behind them and the measurements.
+
+Code loop pull-in. The pull-in gains hold a rate error with their proportional term alone,
+within half a half-chip of code error, up to 0.5 K1 / N half-chip per sample, and the
+normalized discriminator makes that range follow the signal level. Every pull-in starts with
+the three wide gears of ``DLL_GAIN.pull_wide``, whose first gear has eight times K1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Pull-in range of the code loop
+     - 48.3 dB-Hz
+     - 51.3 dB-Hz
+     - 60 dB-Hz
+   * - Pull gains (``pull_kp_shift`` 29, ``pull_ki_shift`` 15)
+     - 6 chip/s
+     - 12 chip/s
+     - 60 chip/s
+   * - First wide gear (kp 32, ki 20)
+     - 48 chip/s
+     - 96 chip/s
+     - 480 chip/s
+
+Pull-in starts from the rate that verify closed (the handover), with the prompt within a
+quarter chip. The code rate has no step at the handover, since the loop output rises by the
+amount that the bin falls, in the same cycle.
+
+Coast rate. A fast pass coasts at the mean of the total applied code rate (bin, loop and aiding
+terms) over the samples taken while the supervisor reports every lock held. The mean weighs a
+new sample by 2^-k after 2^k samples, down to 2^-20 (50 ms), and is restarted in IDLE and
+PN_SEARCH. Every replica sample taken during the coast, the first one included, runs at exactly
+that rate.
+
+Averaged Doppler word. Carrier recovery reports a mean of its Doppler word (status
+``doppler_avg``), updated only while every lock is held, with a weight of 2^-k after 2^k loop
+updates down to 2^-12 (9.5 ms at 216 ksym/s), and restarted below PN_VERIFY.
+
+Carrier loop steps. The Costas error is bounded to ±1024 before the loop filter, so one loop
+update moves the Doppler word through the proportional term by at most 9.40 kHz with the pull-in
+gains and 3.60 kHz with the track gains, whatever the arm gain. In CARRIER_SWEEP and
+CARRIER_VERIFY the word therefore stays within 19.57 kHz of the sweep register or the stored
+word of a fast pass.
+
+Level steps. After a drop of the signal level in CARRIER_TRACK, the coherent arm AGC brings
+the carrier loop gain, and with it BL, back within 10 % of its final value in 46 ms after a
+4 dB drop, 58 ms after 6 dB and 71 ms after 8.7 dB at 216 ksym/s. These times follow from the
+mean response of the AGC with its slow shift. The third-order loop needs at least 0.38 of its
+loop gain to be stable, so after a drop of more than 4.2 dB it is unstable for a while (10.6 ms
+after 6 dB, 24 ms after 8.7 dB). The step changes no other state of the unit.
+
+Carrier verification. A preliminary lock is verified by at most two long dumps (38 ms at the
+reset values). The second dump is taken only when the first failed the ratio test while passing
+half of it (512 C > f P), with the loop running on. A failed false-lock check is never taken
+again.
+
 Meeting requests
 ----------------
 
