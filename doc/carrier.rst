@@ -227,7 +227,8 @@ source, from 54.7 to 48.7 dB-Hz, on seed 1. Lock held in every run.
   200 ms after the step was 21.21° against 18.44° (ratio 1.150). A run at
   48.7 dB-Hz from the start with no step, judged over the same window, gave
   21.01° against 18.37° (ratio 1.144) and an arm gain 5.7 % above the model's,
-  so that excess does not come from the step. The test is a known issue.
+  so that excess does not come from the step. The design before the error
+  bound gave 21.54° against 18.37° (ratio 1.173) in that run. The test is a known issue.
 
 Costas discriminator
 --------------------
