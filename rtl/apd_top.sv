@@ -75,8 +75,6 @@ module apd_top
   code_rate_t                               acq_dll_handover;
   slew_t                                    acq_codegen_slew;
   logic                                     codegen_acq_slew_busy;
-  code_rate_t                               acq_dll_handover;
-  logic signed        [CodeOffsetWidth-1:0] codegen_chain_coast_rate;
 
   logic                                     frontend_supervisor_settled;
   logic                                     acq_supervisor_detect;
@@ -181,8 +179,6 @@ module apd_top
   );
 
   // CODE TRACKING
-  assign acq_dll_handover = '0;
-
   apd_dll u_dll (
       .clk                   (clk),
       .rst_n                 (chain_rst_n),
