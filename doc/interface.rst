@@ -282,11 +282,12 @@ sampled with every replica sample.
      - Es/N0 in dB plus 10 log10(Rs), with Rs = ``hsym_rate`` x 20.833 MHz / 2\ :sup:`33`
    * - ``ESN0``
      - signed Q8.8, dB
-     - 10 log10(2m / (1 - m)), where m is ``lock_metric`` of carrier recovery (C/P of the last
-       long dump)
+     - 10 log10(2m / (1 - m)) plus the bias correction below, where m is ``lock_metric`` of
+       carrier recovery (C/P of the last long dump)
    * - ``DOPPLER``
      - signed Q28.4, Hz
-     - Carrier Doppler word x 333.33 MHz / 2\ :sup:`32`, rounded and saturated
+     - Averaged carrier Doppler word (``doppler_avg``) x 333.33 MHz / 2\ :sup:`32`, rounded and
+       saturated
    * - ``PHASE``
      - unsigned, half-chips
      - Prompt half-chip index of the latest replica sample outside a slew (0 to 2 x ``period`` - 1)
@@ -302,22 +303,42 @@ reset.
 
 The ratios are formed in the log domain, so no divider is used. With C = Σ(I² - Q²) and
 P = Σ(I² + Q²) over a dump, C estimates the coherent energy and P - C twice the noise energy, so
-2C/(P - C) is the symbol energy over N0. The block therefore takes log2(m) - log2(1 - m) + 1
-and adds log2(Rs) for C/N0. Each base-2 logarithm comes from a leading-one search and twelve
-squarings of the normalized mantissa, and one constant multiply converts to dB.
+2C/(P - C) is the symbol energy over N0. The block therefore takes log2(m) - log2(1 - m) + 1,
+adds the bias correction, and adds log2(Rs) for C/N0. Each base-2 logarithm comes from a
+leading-one search and twelve squarings of the normalized mantissa, and one constant multiply
+converts to dB.
+
+The raw ratio reads low. Carrier phase jitter scales C by E[cos 2φ], and the band-limiting
+loss of the shaped prompt lowers the signal ahead of the arms. The correction is a constant
+table of 64 entries, written by ``rtl/supervisor/gen_esn0_table.py``. For each true Es/N0 the
+generator forms the expected raw value from these terms and from the second-order term of the
+logarithm over one dump, and it tabulates the difference against the raw value. The terms are
+taken at the design settings:
+
+- 216 ksym/s, so C/N0 = Es/N0 x 216 kHz in the jitter term
+- BL = 500 Hz, with the phase variance of a Costas loop on half-symbol arms and E[cos 2φ] of the
+  Tikhonov density (I1/I0 of the inverse 2φ variance)
+- a band-limiting loss of 0.143 dB (3.08 Mchip/s)
+- ``verify_len`` = 8192
+
+The raw log2(Es/N0) selects entry floor((raw + 4) x 8), clamped to 0 to 63, and the entry, in
+units of 2\ :sup:`-12` of log2, is added. The correction is 0.53 dB at a raw -5.8 dB and
+falls to 0.16 dB above a raw 6 dB. At other symbol rates, loop bandwidths or chip rates the
+jitter and band-limiting terms differ, and so does the residual bias.
 
 Accuracy:
 
-- Arithmetic. For a given m, ``ESN0`` and ``CN0`` are within 0.02 dB of the exact value, and
-  ``DOPPLER`` is within 0.07 Hz of the Doppler word times 0.0776102 Hz.
-- Estimation. m comes from a dump of ``verify_len`` half-symbols, so its spread with noise
-  dominating is about 1/sqrt(``verify_len``). The Es/N0 spread is then about
-  4.34 / (m (1 - m) sqrt(``verify_len``)) dB, which is 1.2 dB at 48.3 dB-Hz, 216 ksym/s and
-  1024 half-symbols. Carrier phase jitter lowers m by the factor E[cos 2φ], and losses ahead of
-  the arms (band-limiting, quantization) count as noise, so the estimate reads low. No bound
-  is set for that bias. The tests ``top_link.link_telemetry_48dbhz``, ``_51dbhz`` and
-  ``_54dbhz`` measure the spread and the mean against the stimulus, and the README gives the
-  results.
+- Arithmetic. For a given m, ``ESN0`` and ``CN0`` are within 0.02 dB of the raw value plus the
+  table entry, and ``DOPPLER`` is within 0.07 Hz of ``doppler_avg`` times 0.0776102 Hz.
+- Bias. At 216 ksym/s and 3.08 Mchip/s with the design-point carrier settings, the mean of
+  ``CN0`` and ``ESN0`` over many estimates must lie within 0.5 dB of the true value at every
+  C/N0 from 48.3 to 60 dB-Hz.
+- Spread. m comes from a dump of ``verify_len`` half-symbols, so its spread with noise
+  dominating is about 1/sqrt(``verify_len``). The spread of one Es/N0 estimate is then about
+  4.34 / (m (1 - m) sqrt(``verify_len``)) dB, which is 0.8 dB at 48.3 dB-Hz, 216 ksym/s and
+  2048 half-symbols, and 0.4 dB at the reset value of 8192.
+- ``DOPPLER`` follows ``doppler_avg``, which carrier recovery updates only while
+  ``locks_held`` is set, so it holds its last value through a dropout.
 - ``CN0`` assumes that ``hsym_rate`` is the true half-symbol rate.
 
 Meeting requests

@@ -50,11 +50,11 @@ Ports
    * - ``carrier_supervisor_doppler``
      - in
      - signed [31:0]
-     - Carrier Doppler word, stored for fast reacquisition
+     - Averaged carrier Doppler word (``doppler_avg``), stored for fast reacquisition
    * - ``supervisor_chain_ctrl``
      - out
      - ``sup_ctrl_t``
-     - State, ``entry``, ``dttl_restart``, ``fast_reacq``
+     - State, ``entry``, ``dttl_restart``, ``fast_reacq``, ``locks_held``
    * - ``supervisor_chain_reacq``
      - out
      - ``reacq_t``
@@ -130,7 +130,7 @@ States
 ``entry`` is high in the first cycle of each state, including a state entered again by its
 timeout, and in the first cycle after reset. The one exception is the SYMBOL_SYNC timeout
 described below. ``fast_reacq`` marks a fast reacquisition pass (see Fast reacquisition). It
-changes only together with ``entry``.
+changes only together with ``entry``. ``locks_held`` is described under Lock hold.
 
 Transitions
 -----------
@@ -326,6 +326,35 @@ A lock that is clear from one strobe on is therefore lost after at least ``dropo
 either field behaves as 1. A shorter ``eval_len`` applied in mid-interval ends that interval at
 the next strobe.
 
+Lock hold
+---------
+
+``locks_held`` tells the code generator and carrier recovery when their smoothed code rate and
+averaged Doppler word may follow the signal. It is set only while every lock that the state
+watches (see the state table) held at its latest evaluation, and it freezes those averages at
+the first sign that the signal has gone, two hold-in dwells and a dropout interval before the
+dropout itself is declared.
+
+``locks_held`` is a flop that resets to clear. In each cycle the first rule that applies decides
+its next value:
+
+1. Clear, if the state is outside CODE_PULLIN to DATA_VALID, if ``entry`` is high, or if
+   ``pn_miss`` is high.
+2. Clear, at a half-symbol strobe at which a watched lock (``pn_lock``, ``carrier_lock`` or
+   ``symbol_lock``) is clear.
+3. Set, at a half-symbol strobe at which every watched lock is asserted, if no miss hold-off is
+   running.
+4. Otherwise it keeps its value.
+
+A pulse on ``pn_miss`` starts a miss hold-off of 2\ :sup:`26` cycles (201.3 ms). Acquisition
+reports a missed hold-in dwell but not a passed one, so the hold-off must outlast the longest
+hold-in dwell (65535 segments of 64 samples, 201.3 ms) to be sure that the next dwell has ended.
+If that dwell misses too, PN lock falls and rule 2 keeps the flag clear. The hold-off ends
+early on a state change or re-entry.
+
+Note that ``locks_held`` is clear in the first half-symbol of every state, because the new state
+may watch a lock that has not yet been evaluated there.
+
 Fast reacquisition
 ------------------
 
@@ -333,18 +362,27 @@ A dropout out of tracking usually comes from a short fade or an antenna switch, 
 code phase and Doppler are close to where they were. With ``reacq_enable`` set, the supervisor
 then skips the search and the sweep.
 
-- The supervisor stores the Doppler word at each half-symbol strobe in CARRIER_TRACK or later,
-  outside a fast pass, while ``pn_lock`` and ``carrier_lock`` are both asserted. The store is
-  valid from the first such strobe and is forgotten while the state is IDLE or PN_SEARCH.
-- Fast reacquisition is allowed when ``reacq_enable`` is set and the store is valid. A PN dropout
-  out of CARRIER_TRACK, SYMBOL_SYNC or DATA_VALID then enters PN_VERIFY, and a carrier dropout
-  enters CARRIER_SWEEP, both with ``fast_reacq`` set.
+- The supervisor stores the averaged Doppler word at each half-symbol strobe in CARRIER_TRACK or
+  later, outside a fast pass, while ``locks_held`` is set. The store is valid from the first
+  such strobe and is forgotten while the state is IDLE or PN_SEARCH.
+- The age of the store counts cycles from the last store and saturates. Fast reacquisition is
+  allowed when ``reacq_enable`` is set, the store is valid and its age is below
+  ``timeout_reacq`` x 2\ :sup:`16` cycles (201 ms at the reset value). A PN dropout out of
+  CARRIER_TRACK, SYMBOL_SYNC or DATA_VALID then enters PN_VERIFY, and a carrier dropout enters
+  CARRIER_SWEEP, both with ``fast_reacq`` set.
 - ``fast_reacq`` stays set across the forward steps PN_VERIFY to CODE_PULLIN, CODE_PULLIN to
   CARRIER_SWEEP and CARRIER_SWEEP to CARRIER_VERIFY. Every other state change or re-entry clears
   it. Entering CARRIER_TRACK completes the pass, and a verify failure, a timeout or a second
   dropout falls back to the full sequence from the state that the table gives.
 
 The units see the pass on ``supervisor_chain_reacq``, which is valid while ``fast_reacq`` is set.
+
+The longest dropout for which a fast pass is tried is ``timeout_reacq`` x 2\ :sup:`16` cycles
+(201 ms at the reset value), counted from the last half-symbol with every lock held to the
+dropout. PN_VERIFY and CARRIER_SWEEP of the pass time out after the same time, so a signal that
+stays away longer is found again by the full sequence. Within this age the coasting code rate and
+the stored Doppler stay well inside the verify window and the pull-in range of the carrier loop,
+even at 500 Hz/s of Doppler rate (about 0.02 chip and 100 Hz).
 
 .. list-table::
    :header-rows: 1
@@ -424,7 +462,8 @@ Configuration
    * - ``timeout_reacq``
      - 16
      - 1024
-     - 201 ms, above three verify dwells of 34.6 ms and the pull-in from the stored Doppler
+     - 201 ms, above three verify dwells of 34.6 ms and the pull-in from the stored Doppler, and
+       the longest store age for a fast pass
 
 Telemetry
 ---------

@@ -40,13 +40,14 @@ BPSK data on the real part once the Costas loop has locked.
 Modes
 -----
 
-The unit decodes its mode from ``sup_ctrl.state``. ``fast_reacq`` changes
-nothing here.
+The unit decodes its mode from ``sup_ctrl.state``, ``fast_reacq`` and
+``locks_held``.
 
 ================================ =============================================================
 State                            Behaviour
 ================================ =============================================================
 IDLE to PN_VERIFY                NCO free-runs at ``hsym_rate``, loop integrator and offset at zero
+PN_VERIFY of a fast pass         NCO coasts at the held rate (Coasting)
 CODE_PULLIN                      noncoherent loop, window scan, no-transition detection
 CARRIER_SWEEP, CARRIER_VERIFY    noncoherent loop, or free-running if no transitions were found
 CARRIER_TRACK                    as above, and the amplitude loop runs
@@ -55,7 +56,7 @@ DATA_VALID                       as SYMBOL_SYNC, and soft symbols on ``symsync_h
 ================================ =============================================================
 
 Strobes are produced in every state. The loop integrator is cleared on entry to
-CODE_PULLIN, so the NCO starts from ``hsym_rate``. It is carried from
+CODE_PULLIN of a full pass, so the NCO starts from ``hsym_rate``. It is carried from
 CARRIER_TRACK into SYMBOL_SYNC, which keeps the rate continuous when the DTTL
 takes over. The amplitude loop starts in CARRIER_TRACK so that its gain has
 settled when the DTTL needs it.
@@ -325,8 +326,57 @@ cannot be narrowed much further. At 17 and 31 the model wanders by 0.6 sample
 rms, but a pull-in from near half a half-symbol then takes about 70,000
 boundaries, and ``timing_ki_shift`` has no larger value.
 
+Tracking gear
+~~~~~~~~~~~~~
+
+Once ``symsync_supervisor_timing_settled`` has been asserted, the noncoherent
+loop runs with ``timing_kp_shift + 1`` and ``timing_ki_shift + 2`` until the
+next entry to CODE_PULLIN, scan step or state outside CODE_PULLIN to
+CARRIER_TRACK. This halves the noise bandwidth and keeps the damping, so the
+pull-in keeps the wide gains and the wander after settling falls by the square
+root of two. At 48.7 dB-Hz and the design-point gains the loop model predicts
+0.53 sample rms (from 0.76). The shifts are formed one bit wider than the
+register fields, so a ``timing_ki_shift`` of 30 or 31 gives 32 or 33.
+
+The specified limit on the mean strobe error over 400 half-symbols after
+pull-in is 0.03 of a half-symbol (1.45 samples at 216 ksym/s), measured by the
+chain tests of Verification.
+
 The status field ``timing_error`` is a separate running average,
 ``average += ((e << 8) - average) >>> 7``, kept for the host only.
+
+Coasting
+--------
+
+Through a dropout the NCO coasts at the rate the loop had while every lock
+held. The unit keeps a held rate, an average of the loop integrator that
+follows it only at loop updates while ``locks_held`` is set:
+
+.. code-block:: text
+
+   held = held + ((integrator - held) >>> 12)      (S48, same units as the integrator)
+
+``held`` is cleared with the integrator on entry to CODE_PULLIN of a full pass
+and by a scan step, and it is not touched by a DTTL restart. The average spans
+about 4096 updates (9.5 ms at 216 ksym/s), which takes most of the integrator
+noise of the wide strong-signal gains out of the coasting rate.
+
+In PN_VERIFY of a fast pass (``fast_reacq`` set) the loop does not update, the
+integrator is loaded with ``held`` and the offset is ``held >>> 16``, so the
+NCO runs at the held rate with no proportional term. On entry to CODE_PULLIN
+of a fast pass the integrator and offset are kept, and the noncoherent loop
+continues from the held rate.
+
+The unit also counts the half-symbol strobes since ``locks_held`` was last
+set (15 bits, saturating). On entry to CODE_PULLIN of a fast pass, if the count
+is below 2\ :sup:`15` (76 ms at 216 ksym/s), both settle results and the
+transition flag are taken as passed, so ``timing_settled`` rises at once and
+the tracking gear is used from the start. The settle blocks run as usual from
+there, and a block that fails drops the flag. A longer coast restarts the
+settle test as in a full pass. Within that coast the held rate moves the
+timing by about 1.9 samples rms at 48.7 dB-Hz with the design-point gains (a
+rate spread of about 5.8e-5 samples per update, which the average barely
+reduces at that loop bandwidth), inside the middle window of ±6 samples.
 
 Loop filter
 -----------
