@@ -47,7 +47,7 @@ The unit decodes its mode from ``sup_ctrl.state``, ``fast_reacq`` and
 State                            Behaviour
 ================================ =============================================================
 IDLE to PN_VERIFY                NCO free-runs at ``hsym_rate``, loop integrator and offset at zero
-PN_VERIFY of a fast pass         NCO coasts at the held rate (Coasting)
+PN_VERIFY of a fast pass         NCO coasts at the held rate (see Coasting)
 CODE_PULLIN                      noncoherent loop, window scan, no-transition detection
 CARRIER_SWEEP, CARRIER_VERIFY    noncoherent loop, or free-running if no transitions were found
 CARRIER_TRACK                    as above, and the amplitude loop runs
@@ -326,21 +326,33 @@ cannot be narrowed much further. At 17 and 31 the model wanders by 0.6 sample
 rms, but a pull-in from near half a half-symbol then takes about 70,000
 boundaries, and ``timing_ki_shift`` has no larger value.
 
-Tracking gear
-~~~~~~~~~~~~~
+Wander at 48.7 dB-Hz
+~~~~~~~~~~~~~~~~~~~~
 
-Once ``symsync_supervisor_timing_settled`` has been asserted, the noncoherent
-loop runs with ``timing_kp_shift + 1`` and ``timing_ki_shift + 2`` until the
-next entry to CODE_PULLIN, scan step or state outside CODE_PULLIN to
-CARRIER_TRACK. This halves the noise bandwidth and keeps the damping, so the
-pull-in keeps the wide gains and the wander after settling falls by the square
-root of two. At 48.7 dB-Hz and the design-point gains the loop model predicts
-0.53 sample rms (from 0.76). The shifts are formed one bit wider than the
-register fields, so a ``timing_ki_shift`` of 30 or 31 gives 32 or 33.
+The specified limit on the mean strobe error over 400 half-symbols is 0.03 of
+a half-symbol (1.45 samples at 216 ksym/s), applied 20,000 half-symbols after
+``timing_settled`` rises. At 48.7 dB-Hz the design-point loop wanders by
+0.75 sample rms after settling, so a single run exceeds the limit with a
+probability of about 5 %.
 
-The specified limit on the mean strobe error over 400 half-symbols after
-pull-in is 0.03 of a half-symbol (1.45 samples at 216 ksym/s), measured by the
-chain tests of Verification.
+The specified second-order loop cannot do better at this detector efficiency.
+A block passes the settle test with up to about 2.4 samples of offset left, and
+the loop must remove most of it within the 20,000 half-symbols (46 ms), which
+needs a decay rate of at least about 27 per second. At a damping of 0.73 that
+is a noise bandwidth of at least 19.5 Hz, and with 80 samples of deviation per
+boundary such a loop wanders by at least 0.73 sample rms. We tried a tracking
+gear that halves the bandwidth at the same damping (``timing_kp_shift + 1``,
+``timing_ki_shift + 2``, 0.53 sample rms predicted):
+
+* Engaged when ``timing_settled`` rose, it brought ``chain_48dbhz_offset_375``
+  to 1.29 samples after pull-in and 1.44 in DATA_VALID, but left
+  ``chain_48dbhz`` 1.59 samples off, against 0.96 with the wide loop, because
+  that run settled 2.4 samples off.
+* Engaged one settle block later, ``chain_48dbhz`` held 1.10 samples, and
+  ``chain_48dbhz_offset_375`` missed again (1.63 and 1.56 samples).
+
+Both only move the failure between seeds, so the gear is not used, and
+``chain_48dbhz_offset_375`` stays a known issue.
 
 The status field ``timing_error`` is a separate running average,
 ``average += ((e << 8) - average) >>> 7``, kept for the host only.
@@ -356,22 +368,31 @@ follows it only at loop updates while ``locks_held`` is set:
 
    held = held + ((integrator - held) >>> 12)      (S48, same units as the integrator)
 
-``held`` is cleared with the integrator on entry to CODE_PULLIN of a full pass
+``held`` is an average of saturated integrator values, so it stays inside the
+integrator range without a limit of its own. It is cleared with the integrator
+on entry to CODE_PULLIN of a full pass
 and by a scan step, and it is not touched by a DTTL restart. The average spans
 about 4096 updates (9.5 ms at 216 ksym/s), which takes most of the integrator
 noise of the wide strong-signal gains out of the coasting rate.
 
-In PN_VERIFY of a fast pass (``fast_reacq`` set) the loop does not update, the
-integrator is loaded with ``held`` and the offset is ``held >>> 16``, so the
-NCO runs at the held rate with no proportional term. On entry to CODE_PULLIN
+The loop coasts in PN_VERIFY of a fast pass (``fast_reacq`` set), and in
+SYMBOL_SYNC and DATA_VALID while both ``locks_held`` and the DTTL lock are
+clear after the DTTL has locked once in the pass. While it coasts the loop does
+not update, the integrator is loaded with ``held`` and the offset is
+``held >>> 16``, so the NCO runs at the held rate with no proportional term.
+The DTTL lock condition keeps the loop running through a missed hold-in dwell
+alone, after which ``locks_held`` stays clear for 201 ms while the signal is
+still present. In a fade the DTTL lock falls within a few lock time constants,
+so the loop stops following the noise well before the dropout is declared.
+"Locked once in the pass" is cleared by the entry to CODE_PULLIN of a full
+pass, a DTTL restart, and any state up to PN_VERIFY outside a fast pass. On entry to CODE_PULLIN
 of a fast pass the integrator and offset are kept, and the noncoherent loop
 continues from the held rate.
 
 The unit also counts the half-symbol strobes since ``locks_held`` was last
 set (15 bits, saturating). On entry to CODE_PULLIN of a fast pass, if the count
-is below 2\ :sup:`15` (76 ms at 216 ksym/s), both settle results and the
-transition flag are taken as passed, so ``timing_settled`` rises at once and
-the tracking gear is used from the start. The settle blocks run as usual from
+is below 2\ :sup:`15` - 1 (76 ms at 216 ksym/s), both settle results and the
+transition flag are taken as passed, so ``timing_settled`` rises at once. The settle blocks run as usual from
 there, and a block that fails drops the flag. A longer coast restarts the
 settle test as in a full pass. Within that coast the held rate moves the
 timing by about 1.9 samples rms at 48.7 dB-Hz with the design-point gains (a
@@ -565,6 +586,7 @@ Settle ratio sum                 S32, Q1.15 units         none         exact
 Settle bound                     U48                      none         exact
 Loop integrator                  S48, 2^-48 hsym/sample   saturates    2^-48 hsym/sample
 Loop offset                      S32, 2^-32 hsym/sample   saturates    2^-32 hsym/sample
+Held rate                        S48, 2^-48 hsym/sample   none         2^-48, truncated
 In-phase arms I, M, H            S30 prompt units         saturates    exact
 Arm words                        S20                      saturates    2^arm_shift prompt units
 Amplitude register               U0.24                    saturates    2^-24
@@ -730,6 +752,15 @@ chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8           49172     1.31    1.
 chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     2.40    0.96    5631    0.31    462
 chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           81940     0.99    0.90    6195    0.32    428
 ========================== ================================ ========= ======= ======= ======= ======= =========
+
+``coast`` runs at 60 dB-Hz with the strong-signal settings and a stimulus
+3e-5 off the programmed rate, and removes the signal in DATA_VALID for 2000
+half-symbols before a fast PN_VERIFY. After a coast of 8000 half-symbols the
+mean strobe error of the last 64 strobes was 2.36 samples, against 11.57 for
+a coast at the programmed rate and the 6-sample half width of the middle
+window, and ``timing_settled`` rose in the entry cycle of CODE_PULLIN. After
+33,000 half-symbols (9.36 samples) the settle test restarted. The DTTL locked
+and resolved after both.
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
 and 347 samples), so their limits are larger. Ideal coherent BPSK gives about

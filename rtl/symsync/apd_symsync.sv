@@ -29,7 +29,13 @@ module apd_symsync
   logic      no_transition;
   logic      timing_run;
   logic      loop_clear;
+  logic      held_clear;
   logic      scan_step;
+  logic      fast;
+  logic      locks_held;
+  logic      coast;
+  logic      full_entry;
+  logic      keep_settled;
 
   assign state = supervisor_symsync_ctrl.state;
   assign pullin = (state == RxCodePullin);
@@ -40,9 +46,14 @@ module apd_symsync
   assign data_valid = (state == RxDataValid);
   assign dttl_restart = supervisor_symsync_ctrl.dttl_restart;
   assign timing_run = track_range && !no_transition;
+  assign fast = supervisor_symsync_ctrl.fast_reacq;
+  assign locks_held = supervisor_symsync_ctrl.locks_held;
+  assign full_entry = pullin_entry && !fast;
+
   // A scan step also clears the loop, because an integrator charged at the
   // old position would push against the loop at the new one.
-  assign loop_clear = pullin_entry || dttl_restart || scan_step || !(timing_run || dttl_run);
+  assign held_clear = full_entry || scan_step || !(timing_run || dttl_run || coast);
+  assign loop_clear = held_clear || dttl_restart;
 
   // Up to 72 samples per half-symbol the windows reach every boundary, so a
   // scan waits for half of notrans_len without transitions. At low C/N0 a
@@ -53,9 +64,42 @@ module apd_symsync
   logic scan_allowed;
   assign scan_allowed = hostif_symsync_cfg.hsym_rate < ScanRateLimit;
 
-  // Fast reacquisition changes nothing in this unit
-  logic unused_fast_reacq;
-  assign unused_fast_reacq = supervisor_symsync_ctrl.fast_reacq;
+  // COAST LENGTH
+  // Half-symbols since every lock last held. A fast pass that comes back within the limit keeps
+  // the settle results, since the held rate keeps the timing inside the window for that long.
+  localparam int unsigned CoastWidth = 15;
+
+  logic [CoastWidth-1:0] coast_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coast_count_q <= '1;
+    end else if (locks_held) begin
+      coast_count_q <= '0;
+    end else if (symsync_chain_hsym.valid && (coast_count_q != '1)) begin
+      coast_count_q <= coast_count_q + 1'b1;
+    end
+  end
+
+  assign keep_settled = pullin_entry && fast && (coast_count_q != '1);
+
+  // COAST
+  // Once the DTTL has locked in a pass, losing both its lock and locks_held means the signal has
+  // gone, and the loop stops following the noise. A missed hold-in dwell alone keeps the loop.
+  logic had_lock_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      had_lock_q <= 1'b0;
+    end else if (full_entry || dttl_restart || ((state <= RxPnVerify) && !fast)) begin
+      had_lock_q <= 1'b0;
+    end else if (symsync_supervisor_lock) begin
+      had_lock_q <= 1'b1;
+    end
+  end
+
+  assign coast = ((state == RxPnVerify) && fast)
+               || (dttl_run && had_lock_q && !symsync_supervisor_lock && !locks_held);
 
   // INPUT SAMPLE
   prompt_cplx_t sample_q;
@@ -107,6 +151,7 @@ module apd_symsync
       .pullin       (pullin),
       .track_range  (track_range),
       .restart      (pullin_entry),
+      .keep_settled (keep_settled),
       .scan_len     (hostif_symsync_cfg.scan_len),
       .notrans_len  (hostif_symsync_cfg.notrans_len),
       .settle_len   (hostif_symsync_cfg.settle_len),
@@ -195,14 +240,17 @@ module apd_symsync
   end
 
   apd_symsync_loop u_loop (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (loop_clear),
-      .error    (loop_error),
-      .kp_shift (kp_shift),
-      .ki_shift (ki_shift),
-      .hsym_rate(hostif_symsync_cfg.hsym_rate),
-      .offset   (loop_offset)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (loop_clear),
+      .held_clear (held_clear),
+      .held_update(locks_held),
+      .coast      (coast),
+      .error      (loop_error),
+      .kp_shift   (kp_shift),
+      .ki_shift   (ki_shift),
+      .hsym_rate  (hostif_symsync_cfg.hsym_rate),
+      .offset     (loop_offset)
   );
 
   // OUTPUTS

@@ -6,6 +6,9 @@ module apd_symsync_loop
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             clear,
+    input  logic                             held_clear,   // clears the held rate as well
+    input  logic                             held_update,  // every lock held, the average follows
+    input  logic                             coast,        // run at the held rate, no updates
     input  loop_error_t                      error,
     input  logic        [GainShiftWidth-1:0] kp_shift,
     input  logic        [GainShiftWidth-1:0] ki_shift,
@@ -17,6 +20,7 @@ module apd_symsync_loop
   localparam int unsigned FractionBits = 16;  // integrator bits below the offset LSB
   localparam int unsigned IntegratorWidth = PhaseWidth + FractionBits;
   localparam int unsigned IntegratorWideWidth = IntegratorWidth + 2;
+  localparam int unsigned HeldShift = 12;  // held rate averages about 4096 updates
 
   logic signed [          WideWidth-1:0] limit;
   logic signed [IntegratorWideWidth-1:0] integrator_limit;
@@ -64,7 +68,7 @@ module apd_symsync_loop
       integral_shifted_q     <= '0;
       shifted_valid_q        <= 1'b0;
     end else begin
-      shifted_valid_q <= error.valid && !clear;
+      shifted_valid_q <= error.valid && !clear && !coast;
       if (error.valid) begin
         proportional_shifted_q <= scaled >>> kp_shift;
         integral_shifted_q     <= integral_scaled >>> ki_shift;
@@ -76,6 +80,25 @@ module apd_symsync_loop
   assign integral_term = IntegratorWideWidth'(integrator_q) + integral_shifted_q;
   assign integrator_whole = WideWidth'(integrator_q >>> FractionBits);
 
+  // HELD RATE
+  logic signed [    IntegratorWidth-1:0] held_q;
+  logic signed [IntegratorWideWidth-1:0] held_step;
+  logic signed [          WideWidth-1:0] held_whole;
+
+  assign held_step  = (IntegratorWideWidth'(integrator_q) - IntegratorWideWidth'(held_q))
+                    >>> HeldShift;
+  assign held_whole = WideWidth'(held_q >>> FractionBits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (held_clear) begin
+      held_q <= '0;
+    end else if (shifted_valid_q && held_update) begin
+      held_q <= IntegratorWidth'(IntegratorWideWidth'(held_q) + held_step);
+    end
+  end
+
   // INTEGRATOR AND PROPORTIONAL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,6 +106,9 @@ module apd_symsync_loop
       proportional_q <= '0;
     end else if (clear) begin
       integrator_q   <= '0;
+      proportional_q <= '0;
+    end else if (coast) begin
+      integrator_q   <= held_q;
       proportional_q <= '0;
     end else if (shifted_valid_q) begin
       integrator_q   <= clamp_integrator(integral_term, integrator_limit);
@@ -95,7 +121,7 @@ module apd_symsync_loop
     if (!rst_n) begin
       update_q <= 1'b0;
     end else begin
-      update_q <= shifted_valid_q && !clear;
+      update_q <= shifted_valid_q && !clear && !coast;
     end
   end
 
@@ -104,6 +130,8 @@ module apd_symsync_loop
       offset_q <= '0;
     end else if (clear) begin
       offset_q <= '0;
+    end else if (coast) begin
+      offset_q <= clamp(held_whole, limit);
     end else if (update_q) begin
       offset_q <= clamp(integrator_whole + WideWidth'(proportional_q), limit);
     end

@@ -13,6 +13,7 @@ module apd_symsync_timing
     input  logic                           pullin,         // CODE_PULLIN
     input  logic                           track_range,    // CODE_PULLIN to CARRIER_TRACK
     input  logic                           restart,        // entry to CODE_PULLIN
+    input  logic                           keep_settled,   // restart with the blocks passed
     input  logic          [          11:0] scan_len,
     input  logic          [          15:0] notrans_len,
     input  logic          [          15:0] settle_len,
@@ -487,7 +488,7 @@ module apd_symsync_timing
     if (!rst_n) begin
       settle_pass_q <= '0;
     end else if (restart || scan_step_q) begin
-      settle_pass_q <= '0;
+      settle_pass_q <= {2{keep_settled}};
     end else if (settle_decide_q) begin
       settle_pass_q <= {
         settle_pass_q[0], ratio_positive_q && ({sum_magnitude_q, 16'd0} <= bound_q)
@@ -528,7 +529,7 @@ module apd_symsync_timing
     end else if (restart) begin
       block_count_q      <= '0;
       block_sum_q        <= '0;
-      transitions_seen_q <= 1'b0;
+      transitions_seen_q <= keep_settled;
       notrans_count_q    <= '0;
       scan_step_q        <= 1'b0;
     end else begin

@@ -19,6 +19,7 @@ constexpr int kSlotCycles = 16;
 
 enum RxState {
   kIdle = 0,
+  kPnVerify = 3,
   kCodePullin = 4,
   kCarrierSweep = 5,
   kCarrierTrack = 7,
@@ -253,9 +254,19 @@ class Bench {
     for (int i = 0; i < 6; ++i) dut_->hostif_symsync_cfg[i] = p.words_[i];
   }
 
+  // The supervisor holds locks_held in the tracking states while every lock holds, and the tests
+  // that remove the signal clear it themselves.
   void set_state(int state, bool entry, bool restart) {
     state_ = state;
-    dut_->supervisor_symsync_ctrl = (state << 3) | (entry << 2) | (restart << 1);
+    bool held = held_ && state >= kCodePullin && !entry;
+    dut_->supervisor_symsync_ctrl =
+        (state << 4) | (entry << 3) | (restart << 2) | (fast_ << 1) | (held ? 1 : 0);
+  }
+
+  void set_pass(bool fast, bool held) {
+    fast_ = fast;
+    held_ = held;
+    set_state(state_, false, false);
   }
 
   // Enters a state with a one-cycle entry pulse.
@@ -457,6 +468,8 @@ class Bench {
   uint64_t cycle_limit_;
   long sample_ = 0;
   int state_ = kIdle;
+  bool fast_ = false;
+  bool held_ = true;
   long strobes_ = 0;
   bool hsym_late_ = false;
   bool measure_ = false;
@@ -845,6 +858,63 @@ void test_loss(const Config& config, double cn0, uint32_t seed) {
         (bench.sample() - start) / stimulus.half_length());
 }
 
+// Coast through a dropout and a fast pass. The stimulus runs off the programmed symbol rate by
+// rate_offset (60 kHz of Doppler at 2 GHz gives 3e-5), so a coast at the programmed rate would
+// drift by that fraction of every half-symbol, 11.6 samples over the short coast. After it the
+// timing must still lie inside the middle window, and the fast CODE_PULLIN entry keeps the settle
+// results. A coast of 2^15 half-symbols or more restarts the settle test.
+void test_coast(const Config& config, double cn0, uint32_t seed) {
+  const double rate_offset = arg_double("rate_offset", 3e-5);
+  const double coast_halves = arg_double("coast", 8000);
+  Stimulus stimulus(216e3 * (1.0 + rate_offset), 0.3, cn0, seed);
+  Bench bench(&stimulus, config, 2000000000ull);
+  check(acquire(bench, stimulus), "acquired before the dropout", 1);
+  bench.enter(kDataValid);
+  bench.run_halves(arg_double("track", 20000));
+  const double window = 6.0;  // half the middle window at 216 ksym/s, in samples
+
+  for (int round = 0; round < 2; ++round) {
+    const double coast = round == 0 ? coast_halves : 33000;
+    bench.enter(kDataValid);
+    bench.run_halves(2000);
+    check(bench.lock(), "lock before the dropout", bench.lock());
+
+    // Signal gone, locks_held clear, the dropout declared 2000 half-symbols later
+    stimulus.set_amplitude(0.0);
+    bench.set_pass(false, false);
+    bench.run_halves(2000);
+    bench.set_pass(true, false);
+    bench.enter(kPnVerify);
+    bench.run_halves(coast - 2500);
+    stimulus.set_amplitude(2048.0);
+    bench.run_halves(500);
+
+    // Drift over the coast, from the strobes of the last 64 half-symbols
+    const double drift = bench.recent_error();
+    const double expected_drift = rate_offset * stimulus.half_length() * coast;
+    std::printf("coast of %.0f half-symbols: mean |strobe error| %.2f samples, %.2f at the "
+                "programmed rate\n", coast, drift, expected_drift);
+    bench.enter(kCodePullin);
+    bench.tick();
+    if (round == 0) {
+      check(drift < window, "mean |strobe error| after a short coast (samples)", drift);
+      check(bench.settled(), "timing_settled at once after a short coast", bench.settled());
+    } else {
+      check(!bench.settled(), "settle test restarts after a long coast", bench.settled());
+    }
+    bench.set_pass(true, true);
+    bench.run_halves(3000);
+    bench.set_pass(false, true);
+    bench.enter(kCarrierTrack);
+    bench.run_halves(600);
+    bench.enter(kSymbolSync);
+    long limit = bench.sample() + static_cast<long>(3000 * stimulus.half_length());
+    while (bench.sample() < limit && !(bench.lock() && bench.resolved())) bench.slot();
+    check(bench.lock() && bench.resolved(), "DTTL lock and resolution after the coast",
+          bench.lock() && bench.resolved());
+  }
+}
+
 // A carrier without data must raise no_transition in CODE_PULLIN.
 void test_no_transition(const Config& config, double cn0, uint32_t seed) {
   Stimulus stimulus(216e3, 0.4, cn0, seed);
@@ -922,6 +992,8 @@ int main(int argc, char** argv) {
     test_reset(config, cn0, seed);
   } else if (test == "loss") {
     test_loss(config, cn0, seed);
+  } else if (test == "coast") {
+    test_coast(config, cn0, seed);
   } else if (test == "notrans") {
     test_no_transition(config, cn0, seed);
   } else {
