@@ -363,7 +363,8 @@ code phase and Doppler are close to where they were. With ``reacq_enable`` set, 
 then skips the search and the sweep.
 
 - The supervisor stores the averaged Doppler word at each half-symbol strobe in CARRIER_TRACK or
-  later, outside a fast pass, while ``locks_held`` is set. The store is valid from the first
+  later, outside a fast pass, at which ``locks_held`` is set, every watched lock is asserted and
+  ``pn_miss`` is low. The store is valid from the first
   such strobe and is forgotten while the state is IDLE or PN_SEARCH.
 - The age of the store counts cycles from the last store and saturates. Fast reacquisition is
   allowed when ``reacq_enable`` is set, the store is valid and its age is below
@@ -494,16 +495,20 @@ The bound checker ``dv/checkers/apd_supervisor_checker.sv`` holds the concurrent
 - For each lock the checker counts the strobes at which the lock has been missing in a watching
   state, and the count never reaches (``dropout_count`` + 1) x ``eval_len`` - 1 while the state
   still watches that lock.
+- ``locks_held`` is set only in CODE_PULLIN to DATA_VALID outside the entry cycle, rises only
+  after a strobe at which every watched lock was asserted, and is clear after a strobe with a
+  watched lock missing and after a ``pn_miss`` pulse.
 
 The formal harness ``dv/formal/apd_supervisor_formal.sv`` states the same properties as single
 clocked expressions for SymbiYosys (``dv/formal/apd_supervisor.sby``). It shortens the timeout
 unit to 4 cycles through the ``PrescaleLog2`` parameter, limits ``eval_len`` and
 ``dropout_count`` to 1 to 3 and the timeouts to 0 to 2, and holds them constant after reset.
-``reacq_enable`` and the Doppler input are free in every cycle. The ``prove`` task (abc pdr)
+``reacq_enable``, ``pn_miss`` and the Doppler input are free in every cycle, and the miss
+hold-off is 2\ :sup:`12` cycles. The ``prove`` task (abc pdr)
 proves all properties unbounded (``make formal``). The ``bmc`` task checks them to depth 24, and
 the ``cover`` task reaches DATA_VALID, a dropout out of DATA_VALID, a SYMBOL_SYNC timeout, a
-sweep opened without data transitions, a completed fast pass and a fast pass that falls back to
-PN_SEARCH.
+sweep opened without data transitions, a completed fast pass, a fast pass that falls back to
+PN_SEARCH and ``locks_held`` in DATA_VALID.
 
 The ``supervisor`` testbench runs the supervisor and the telemetry block with the real timeout
 unit of 2\ :sup:`16` cycles. A cycle model written from this document
@@ -526,8 +531,13 @@ unit of 2\ :sup:`16` cycles. A cycle model written from this document
      - Six million cycles of random lock regimes, pulses, strobes and disables per seed against
        the model, with random timeouts, dropout settings and fast reacquisition settings
    * - ``telemetry``
-     - 400 sets of metric, rate, lock and Doppler against a double-precision model, the update
-       latency and the code phase
+     - 400 sets of metric, rate, lock and Doppler against a double-precision model, which forms
+       the bias correction from the terms of doc/interface.rst on its own, the update latency and
+       the code phase
+   * - ``locks_held``
+     - The first strobe in CODE_PULLIN, a missed hold-in dwell and its whole hold-off of
+       2\ :sup:`26` cycles, missed carrier and symbol lock evaluations, and a PN dropout with a
+       store older and younger than ``timeout_reacq``
    * - ``timeout_carrier_verify``, ``timeout_carrier_track``
      - The CARRIER_VERIFY and CARRIER_TRACK timeouts, each after exactly its limit x
        2\ :sup:`16` cycles, into the state the table above gives

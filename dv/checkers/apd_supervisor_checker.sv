@@ -23,10 +23,17 @@ module apd_supervisor_checker
   logic      reacq_enable_prev_q;
   logic      pn_lock_prev_q;
   logic      carrier_lock_prev_q;
+  logic      held_prev_q;
+  logic      miss_prev_q;
+  logic      strobe_prev_q;
+  logic      watched_prev_q;
+  logic      watched;
   events_t   events;
 
-  assign state  = supervisor_chain_ctrl.state;
+  assign state = supervisor_chain_ctrl.state;
   assign events = chain_supervisor_events;
+  assign watched = events.pn_lock && (events.carrier_lock || state < RxCarrierTrack)
+                && (events.symbol_lock || state != RxDataValid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -38,6 +45,10 @@ module apd_supervisor_checker
       reacq_enable_prev_q <= 1'b0;
       pn_lock_prev_q      <= 1'b0;
       carrier_lock_prev_q <= 1'b0;
+      held_prev_q         <= 1'b0;
+      miss_prev_q         <= 1'b0;
+      strobe_prev_q       <= 1'b0;
+      watched_prev_q      <= 1'b0;
     end else begin
       state_prev_q        <= state;
       enable_prev_q       <= hostif_supervisor_ctrl.enable;
@@ -47,6 +58,10 @@ module apd_supervisor_checker
       reacq_enable_prev_q <= hostif_supervisor_reacq_cfg.enable;
       pn_lock_prev_q      <= events.pn_lock;
       carrier_lock_prev_q <= events.carrier_lock;
+      held_prev_q         <= supervisor_chain_ctrl.locks_held;
+      miss_prev_q         <= events.pn_miss;
+      strobe_prev_q       <= symsync_supervisor_hsym.valid;
+      watched_prev_q      <= watched;
     end
   end
 
@@ -189,6 +204,24 @@ module apd_supervisor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     supervisor_chain_reacq.coast == (supervisor_chain_ctrl.fast_reacq && (state == RxPnVerify)));
 
+  // Lock hold
+  a_held_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supervisor_chain_ctrl.locks_held |-> (state >= RxCodePullin) && !supervisor_chain_ctrl.entry);
+
+  a_held_rises_with_locks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && supervisor_chain_ctrl.locks_held && !held_prev_q |->
+      strobe_prev_q && watched_prev_q);
+
+  a_held_missed_evaluation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && strobe_prev_q && !watched_prev_q |-> !supervisor_chain_ctrl.locks_held);
+
+  a_held_after_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q && miss_prev_q |-> !supervisor_chain_ctrl.locks_held);
+
   // Bounded dropout detection
   a_pn_dropout_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !(watch_pn && (pn_missing_q >= bound)));
@@ -210,6 +243,10 @@ module apd_supervisor_checker
 
   c_fast_complete :
   cover property (@(posedge clk) disable iff (!rst_n) fast_prev_q && (state == RxCarrierTrack));
+
+  c_held_in_data_valid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    supervisor_chain_ctrl.locks_held && (state == RxDataValid));
 
   // Every state and the ways back
   c_agc_settle :

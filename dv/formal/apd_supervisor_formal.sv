@@ -89,6 +89,14 @@ module apd_supervisor_formal
   logic      reacq_enable_prev_q;
   logic      pn_lock_prev_q;
   logic      carrier_lock_prev_q;
+  logic      held_prev_q;
+  logic      miss_prev_q;
+  logic      strobe_prev_q;
+  logic      watched_prev_q;
+  logic      watched;
+
+  assign watched = events.pn_lock && (events.carrier_lock || state < RxCarrierTrack)
+                && (events.symbol_lock || state != RxDataValid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,6 +108,10 @@ module apd_supervisor_formal
       reacq_enable_prev_q <= 1'b0;
       pn_lock_prev_q      <= 1'b0;
       carrier_lock_prev_q <= 1'b0;
+      held_prev_q         <= 1'b0;
+      miss_prev_q         <= 1'b0;
+      strobe_prev_q       <= 1'b0;
+      watched_prev_q      <= 1'b0;
     end else begin
       state_prev_q        <= state;
       enable_prev_q       <= enable;
@@ -109,6 +121,10 @@ module apd_supervisor_formal
       reacq_enable_prev_q <= reacq_cfg.enable;
       pn_lock_prev_q      <= events.pn_lock;
       carrier_lock_prev_q <= events.carrier_lock;
+      held_prev_q         <= chain_ctrl.locks_held;
+      miss_prev_q         <= events.pn_miss;
+      strobe_prev_q       <= hsym_valid;
+      watched_prev_q      <= watched;
     end
   end
 
@@ -223,6 +239,23 @@ module apd_supervisor_formal
   assert property (@(posedge clk)
     !rst_n || reacq.coast == (chain_ctrl.fast_reacq && state == RxPnVerify));
 
+  // Lock hold: only in tracking states after their entry, set only at a strobe with every watched
+  // lock, cleared by a strobe with one missing and by a missed hold-in dwell
+  a_held_tracking :
+  assert property (@(posedge clk)
+    !(rst_n && chain_ctrl.locks_held) || (state >= RxCodePullin && !chain_ctrl.entry));
+
+  a_held_rises_with_locks :
+  assert property (@(posedge clk)
+    !(checking && chain_ctrl.locks_held && !held_prev_q) || (strobe_prev_q && watched_prev_q));
+
+  a_held_missed_evaluation :
+  assert property (@(posedge clk)
+    !(checking && strobe_prev_q && !watched_prev_q) || !chain_ctrl.locks_held);
+
+  a_held_after_miss :
+  assert property (@(posedge clk) !(checking && miss_prev_q) || !chain_ctrl.locks_held);
+
   a_state_legal :
   assert property (@(posedge clk) !rst_n || state <= RxDataValid);
 
@@ -251,6 +284,9 @@ module apd_supervisor_formal
   c_fast_fallback :
   cover property (@(posedge clk)
     checking && fast_prev_q && state_prev_q == RxPnVerify && state == RxPnSearch);
+
+  c_held_in_data_valid :
+  cover property (@(posedge clk) rst_n && chain_ctrl.locks_held && state == RxDataValid);
 
   c_sweep_without_transitions :
   cover property (@(posedge clk)

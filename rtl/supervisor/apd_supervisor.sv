@@ -17,6 +17,10 @@ module apd_supervisor
     output supervisor_status_t                    supervisor_hostif_status
 );
 
+  // A missed hold-in dwell holds locks_held clear for 2^26 cycles, beyond the longest dwell
+  localparam int unsigned HoldoffWidth = PrescaleLog2 + 10;
+  localparam int unsigned AgeWidth = PrescaleLog2 + TimeoutWidth;
+
   rx_state_e                    state_q;
   rx_state_e                    state_d;
   logic                         entry_q;
@@ -31,6 +35,15 @@ module apd_supervisor
   logic                         stored_q;
   logic      [DopplerWidth-1:0] doppler_q;
   logic                         fast_allowed;
+  logic      [    AgeWidth-1:0] age_q;
+  logic      [TimeoutWidth-1:0] age_units;
+  logic                         age_ok;
+
+  logic                         tracking;
+  logic                         watched_locks;
+  logic                         locks_held_q;
+  logic                         holdoff_q;
+  logic      [HoldoffWidth-1:0] holdoff_count_q;
 
   logic                         went_dropout;
   logic                         went_timeout;
@@ -157,21 +170,60 @@ module apd_supervisor
     end
   end
 
+  // LOCK HOLD
+  // Acquisition reports missed hold-in dwells only, so after a miss the flag waits out a full
+  // dwell before it trusts PN lock again.
+  assign tracking = state_q >= RxCodePullin;
+  assign watched_locks = events.pn_lock & (events.carrier_lock | ~watch_carrier)
+                       & (events.symbol_lock | ~watch_symbol);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holdoff_q       <= 1'b0;
+      holdoff_count_q <= '0;
+    end else if (events.pn_miss) begin
+      holdoff_q       <= 1'b1;
+      holdoff_count_q <= '0;
+    end else if (!tracking) begin
+      holdoff_q <= 1'b0;
+    end else if (holdoff_q) begin
+      holdoff_q       <= holdoff_count_q != '1;
+      holdoff_count_q <= holdoff_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locks_held_q <= 1'b0;
+    end else if (advance | entry_q | ~tracking | events.pn_miss) begin
+      locks_held_q <= 1'b0;
+    end else if (symsync_supervisor_hsym.valid) begin
+      locks_held_q <= watched_locks & ~holdoff_q;
+    end
+  end
+
   // FAST REACQUISITION
-  // The stored Doppler comes from the last half-symbol with both locks in a full pass, and a fresh
-  // search forgets it.
-  assign fast_allowed = hostif_supervisor_reacq_cfg.enable & stored_q;
+  // The stored Doppler comes from the last half-symbol with every lock held in a full pass, and a
+  // fresh search forgets it. A store older than timeout_reacq is not used.
+  assign age_units = age_q[AgeWidth-1:PrescaleLog2];
+  assign age_ok       = (hostif_supervisor_reacq_cfg.timeout_reacq == '0)
+                      | (age_units < hostif_supervisor_reacq_cfg.timeout_reacq);
+  assign fast_allowed = hostif_supervisor_reacq_cfg.enable & stored_q & age_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored_q  <= 1'b0;
       doppler_q <= '0;
+      age_q     <= '0;
     end else if ((state_q == RxIdle) | (state_q == RxPnSearch)) begin
       stored_q <= 1'b0;
     end else if (symsync_supervisor_hsym.valid & (state_q >= RxCarrierTrack) & ~fast_q
-                 & events.pn_lock & events.carrier_lock) begin
+                 & locks_held_q & watched_locks & ~events.pn_miss) begin
       stored_q  <= 1'b1;
       doppler_q <= carrier_supervisor_doppler;
+      age_q     <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
     end
   end
 
@@ -366,7 +418,7 @@ module apd_supervisor
     supervisor_chain_ctrl.entry           = entry_q;
     supervisor_chain_ctrl.dttl_restart    = dttl_restart_q;
     supervisor_chain_ctrl.fast_reacq      = fast_q;
-    supervisor_chain_ctrl.locks_held      = 1'b0;
+    supervisor_chain_ctrl.locks_held      = locks_held_q;
 
     supervisor_chain_reacq.coast          = fast_q & (state_q == RxPnVerify);
     supervisor_chain_reacq.window         = hostif_supervisor_reacq_cfg.window;

@@ -1,12 +1,13 @@
 // Telemetry estimates of C/N0, Es/N0, Doppler and code phase for the tick snapshot.
 module apd_supervisor_telemetry
   import apd_pkg::*;
+  import apd_supervisor_esn0_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            carrier_telemetry_lock,
     input  logic signed [             15:0] carrier_telemetry_metric,    // C/P, Q1.15
-    input  logic signed [ DopplerWidth-1:0] carrier_telemetry_doppler,
+    input  logic signed [ DopplerWidth-1:0] carrier_telemetry_doppler,   // averaged word
     input  logic        [HsymRateWidth-1:0] hostif_telemetry_hsym_rate,
     input  replica_t                        codegen_telemetry_replica,
     output telemetry_t                      telemetry_hostif_data
@@ -56,6 +57,8 @@ module apd_supervisor_telemetry
   logic signed      [  SumWidth+14-1:0] esn0_product_q;
   logic signed      [  SumWidth+14-1:0] cn0_product_q;
   logic signed      [     SumWidth-1:0] rate_log_q;
+  logic signed      [     SumWidth-1:0] esn0_raw_q;
+  logic signed      [     SumWidth-1:0] esn0_q;
   telemetry_t                           data_q;
 
   logic                                 log2_start;
@@ -64,6 +67,8 @@ module apd_supervisor_telemetry
   logic             [     LogWidth-1:0] log2_result;
   logic signed      [     SumWidth-1:0] esn0_log;
   logic signed      [     SumWidth-1:0] cn0_log;
+  logic signed      [     SumWidth-1:0] index_offset;
+  logic             [              5:0] correction_index;
   logic signed      [ ProductWidth-1:0] doppler_rounded;
   logic signed      [ DopplerWidth-1:0] doppler_hz;
 
@@ -89,7 +94,21 @@ module apd_supervisor_telemetry
   // Es/N0 = 2 C/(P - C) with C/P = m, so log2(Es/N0) = 1 + log2(m) - log2(1 - m).
   assign esn0_log = SumWidth'(4096) + SumWidth'(signed'({1'b0, log_metric_q}))
                   - SumWidth'(signed'({1'b0, log_rest_q}));
-  assign cn0_log = esn0_log + rate_log_q;
+  assign cn0_log = esn0_q + rate_log_q;
+
+  // BIAS CORRECTION
+  // The raw value picks one entry of a 2^-3 log2 grid, clamped at both ends.
+  assign index_offset = esn0_raw_q - SumWidth'(Esn0IndexLow);
+
+  always_comb begin
+    if (index_offset < 0) begin
+      correction_index = '0;
+    end else if (index_offset >= SumWidth'(Esn0Entries << Esn0IndexShift)) begin
+      correction_index = 6'(Esn0Entries - 1);
+    end else begin
+      correction_index = index_offset[Esn0IndexShift+:6];
+    end
+  end
 
   always_comb begin
     log2_start = 1'b0;
@@ -123,6 +142,8 @@ module apd_supervisor_telemetry
       log_metric_q   <= '0;
       log_rest_q     <= '0;
       rate_log_q     <= '0;
+      esn0_raw_q     <= '0;
+      esn0_q         <= '0;
       product_q      <= '0;
       bit_q          <= '0;
       esn0_product_q <= '0;
@@ -162,12 +183,17 @@ module apd_supervisor_telemetry
         TlmLogRate: begin
           if (log2_done) begin
             rate_log_q <= SumWidth'(signed'({1'b0, log2_result})) + SumWidth'(RateOffset);
+            esn0_raw_q <= esn0_log;
             state_q    <= TlmDoppler;
           end
         end
 
-        // Constant multiply, one gain bit per cycle from the top
+        // Constant multiply, one gain bit per cycle from the top. The first cycle also adds the
+        // bias correction.
         TlmDoppler: begin
+          if (bit_q == 5'(DopplerGainWidth - 1)) begin
+            esn0_q <= esn0_raw_q + SumWidth'(esn0_correction(correction_index));
+          end
           product_q <= (product_q <<< 1)
                      + (DopplerGain[bit_q] ? ProductWidth'(doppler_q) : ProductWidth'(0));
           bit_q <= bit_q - 1'b1;
@@ -177,7 +203,7 @@ module apd_supervisor_telemetry
         end
 
         TlmScale: begin
-          esn0_product_q <= (SumWidth + 14)'(esn0_log) * (SumWidth + 14)'(DbGain);
+          esn0_product_q <= (SumWidth + 14)'(esn0_q) * (SumWidth + 14)'(DbGain);
           cn0_product_q  <= (SumWidth + 14)'(cn0_log) * (SumWidth + 14)'(DbGain);
           state_q        <= TlmOutput;
         end

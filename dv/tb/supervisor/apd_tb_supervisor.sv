@@ -6,7 +6,7 @@ module apd_tb_supervisor
     input  logic                     rst_n,
     // SUPERVISOR INPUTS
     input  logic                     enable,
-    input  logic [             13:0] events,               // events_t bit order
+    input  logic [             14:0] events,               // events_t bit order
     input  logic                     hsym,
     input  logic [             15:0] timeout_agc,
     input  logic [             15:0] timeout_pullin,
@@ -25,6 +25,7 @@ module apd_tb_supervisor
     output logic                     entry,
     output logic                     dttl_restart,
     output logic                     fast_reacq,
+    output logic                     locks_held,
     output logic                     coast,
     output logic [              7:0] window,
     output logic [             31:0] stored_doppler,
@@ -106,6 +107,7 @@ module apd_tb_supervisor
     entry                = chain_ctrl.entry;
     dttl_restart         = chain_ctrl.dttl_restart;
     fast_reacq           = chain_ctrl.fast_reacq;
+    locks_held           = chain_ctrl.locks_held;
     coast                = reacq.coast;
     window               = reacq.window;
     stored_doppler       = reacq.doppler;

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <memory>
 #include <string>
+#include <utility>
 
 #include "Vapd_tb_supervisor.h"
 #include "check.h"
@@ -100,6 +101,7 @@ class Bench {
     auto& dut = *dut_;
     const bool same = dut.state == expect.state && dut.entry == expect.entry &&
                       dut.dttl_restart == expect.dttl_restart && dut.fast_reacq == expect.fast_reacq &&
+                      dut.locks_held == expect.locks_held &&
                       dut.coast == expect.coast && dut.window == expect.window &&
                       (!expect.fast_reacq || dut.stored_doppler == expect.stored_doppler) &&
                       dut.dropout == expect.dropout && dut.timeout == expect.timeout &&
@@ -108,12 +110,13 @@ class Bench {
       ++mismatches;
       if (mismatches <= 5) {
         apd::Report::get().fail(
-            "cycle %llu: state %s entry %d restart %d fast %d coast %d dropout %d timeout %d notrans %d, "
-            "model %s entry %d restart %d fast %d coast %d dropout %d timeout %d notrans %d",
+            "cycle %llu: state %s entry %d restart %d fast %d held %d coast %d dropout %d timeout %d "
+            "notrans %d, model %s entry %d restart %d fast %d held %d coast %d dropout %d timeout %d "
+            "notrans %d",
             (unsigned long long)cycle_, apd::state_name(dut.state), dut.entry, dut.dttl_restart,
-            dut.fast_reacq, dut.coast, dut.dropout, dut.timeout, dut.notrans,
+            dut.fast_reacq, dut.locks_held, dut.coast, dut.dropout, dut.timeout, dut.notrans,
             apd::state_name(expect.state), expect.entry, expect.dttl_restart, expect.fast_reacq,
-            expect.coast, expect.dropout, expect.timeout, expect.notrans);
+            expect.locks_held, expect.coast, expect.dropout, expect.timeout, expect.notrans);
       }
     }
   }
@@ -314,6 +317,103 @@ void test_fast_reacq(Bench& bench) {
   events.pn_lock = false;
   run_strobed(bench, 200);
   CHECK(dut.state == apd::kPnSearch && !dut.fast_reacq, "disabled: PN dropout goes to PN_SEARCH");
+  CHECK_EQ(bench.mismatches, 0u, "model mismatches");
+}
+
+// Lock hold: set from the first strobe with every watched lock, cleared by a missed evaluation,
+// by a missed hold-in dwell for a whole hold-off, and outside the tracking states. A store older
+// than timeout_reacq starts no fast pass.
+void test_locks_held(Bench& bench) {
+  auto& dut = bench.dut();
+  auto& events = bench.inputs.events;
+  constexpr uint64_t kHoldoff = kUnit << 10;
+  bench.config.eval_len = 4;
+  bench.config.dropout_count = 2;
+  bench.config.reacq_enable = true;
+  bench.config.timeout_reacq = 1;
+  bench.inputs.enable = true;
+  healthy(bench.inputs);
+  bench.run(3);
+  CHECK(dut.state == apd::kPnSearch && !dut.locks_held, "clear in PN_SEARCH");
+  pulse(bench, &apd::SupervisorEvents::acq_detect);
+  pulse(bench, &apd::SupervisorEvents::acq_verified);
+  CHECK(dut.state == apd::kCodePullin && !dut.locks_held, "clear on entry to CODE_PULLIN");
+  events.code_settled = events.timing_settled = false;
+  bench.run(5);
+  CHECK(!dut.locks_held, "clear until the first strobe");
+  bench.inputs.hsym = true;
+  bench.step();
+  bench.inputs.hsym = false;
+  bench.step();
+  CHECK(dut.locks_held, "set at the first strobe with PN lock in CODE_PULLIN");
+
+  // Missed hold-in dwell, hold-off to its last cycle, then set at the next strobe
+  pulse(bench, &apd::SupervisorEvents::pn_miss);
+  CHECK(!dut.locks_held, "cleared by a missed hold-in dwell");
+  bool early = false;
+  for (uint64_t index = 1; index < kHoldoff; ++index) {
+    bench.inputs.hsym = index % 20 == 0;
+    bench.step();
+    early |= dut.locks_held;
+  }
+  bench.inputs.hsym = false;
+  CHECK(!early, "held clear through the hold-off of %llu cycles", (unsigned long long)kHoldoff);
+  bench.step();
+  bench.inputs.hsym = true;
+  bench.step();
+  bench.inputs.hsym = false;
+  bench.step();
+  CHECK(dut.locks_held && dut.state == apd::kCodePullin, "set at the first strobe after the hold-off");
+
+  // Carrier lock missing at one strobe in CARRIER_TRACK
+  events.code_settled = events.timing_settled = true;
+  events.symbol_lock = false;
+  run_strobed(bench, 60);
+  CHECK_EQ(dut.state, apd::kSymbolSync, "SYMBOL_SYNC without symbol lock");
+  CHECK(dut.locks_held, "held in SYMBOL_SYNC, symbol lock not watched");
+  events.carrier_lock = false;
+  bench.inputs.hsym = true;
+  bench.step();
+  bench.inputs.hsym = false;
+  events.carrier_lock = true;
+  bench.step();
+  CHECK(!dut.locks_held, "cleared by a missed carrier lock evaluation in SYMBOL_SYNC");
+  run_strobed(bench, 30);
+  CHECK(dut.locks_held, "set again at the next strobe with carrier lock");
+  events.symbol_lock = true;
+  run_strobed(bench, 60);
+  CHECK(dut.state == apd::kDataValid && dut.locks_held, "held in DATA_VALID");
+  events.symbol_lock = false;
+  bench.inputs.hsym = true;
+  bench.step();
+  bench.inputs.hsym = false;
+  bench.step();
+  CHECK(!dut.locks_held, "cleared by a missed symbol lock evaluation in DATA_VALID");
+  events.symbol_lock = true;
+  run_strobed(bench, 30);
+
+  // A miss in DATA_VALID stops the store, so a dropout after more than timeout_reacq goes to
+  // the search, while a dropout within it starts a fast pass
+  pulse(bench, &apd::SupervisorEvents::pn_miss);
+  run_strobed(bench, kUnit + 100);
+  CHECK(dut.state == apd::kDataValid && !dut.locks_held, "DATA_VALID with the store stopped");
+  events.pn_lock = false;
+  run_strobed(bench, 400);
+  CHECK(dut.state == apd::kPnSearch && !dut.fast_reacq,
+        "dropout with a store older than timeout_reacq goes to PN_SEARCH (state %s)",
+        apd::state_name(dut.state));
+  events.pn_lock = true;
+  pulse(bench, &apd::SupervisorEvents::acq_detect);
+  pulse(bench, &apd::SupervisorEvents::acq_verified);
+  run_strobed(bench, 300);
+  CHECK(dut.state == apd::kDataValid && dut.locks_held, "DATA_VALID again");
+  pulse(bench, &apd::SupervisorEvents::pn_miss);
+  run_strobed(bench, kUnit - 1000);
+  events.pn_lock = false;
+  run_strobed(bench, 400);
+  CHECK(dut.state == apd::kPnVerify && dut.fast_reacq && !dut.locks_held,
+        "dropout within timeout_reacq of the store starts a fast pass (state %s)",
+        apd::state_name(dut.state));
   CHECK_EQ(bench.mismatches, 0u, "model mismatches");
 }
 
@@ -568,6 +668,7 @@ void test_random(Bench& bench, apd::Rng& rng, uint64_t cycles) {
     events.acq_verified = rng.chance(1.0 / 3000);
     events.acq_verify_fail = rng.chance(1.0 / 6000);
     events.acq_search_wrap = rng.chance(1.0 / 5000);
+    events.pn_miss = rng.chance(1.0 / 50000);
     bench.inputs.hsym = bench.cycle() >= strobe_next;
     if (bench.inputs.hsym) strobe_next = bench.cycle() + 8 + rng.below(24);
     if (disable_left > 0) {
@@ -608,6 +709,46 @@ void test_random(Bench& bench, apd::Rng& rng, uint64_t cycles) {
   if (config.reacq_enable) CHECK(fast_completed > 0, "fast passes completed");
 }
 
+// ES/N0 BIAS MODEL
+// Expected raw Es/N0 in dB for a true Es/N0, from the terms of doc/interface.rst, Telemetry:
+// Costas jitter at BL = 500 Hz and 216 ksym/s, 0.143 dB of band-limiting, and the second-order
+// term of the logarithm over a dump of 8192 half-symbols.
+double expected_raw_db(double esn0) {
+  const double cn0 = esn0 * 216e3;
+  const double phase_variance = 500.0 / cn0 * (1.0 + 1.0 / esn0);
+  const double rho = 1.0 / (4.0 * phase_variance);
+  const double jitter = rho > 600.0 ? 1.0 - 0.5 / rho - 0.125 / (rho * rho)
+                                    : std::cyl_bessel_i(1.0, rho) / std::cyl_bessel_i(0.0, rho);
+  const double signal = esn0 * std::pow(10.0, -0.0143);
+  const double m = signal * jitter / (signal + 2.0);
+  const double spread = ((1.0 - m) * (1.0 - m) * (4.0 * signal + 2.0) + (1.0 + m) * (1.0 + m) * 2.0) /
+                        (8192.0 * (signal + 2.0) * (signal + 2.0));
+  const double curvature = 10.0 / std::log(10.0) * (1.0 / ((1.0 - m) * (1.0 - m)) - 1.0 / (m * m));
+  return 10.0 * std::log10(2.0 * m / (1.0 - m)) + 0.5 * curvature * spread;
+}
+
+// Correction in dB of table entry index, taken at the centre of its raw range
+double table_correction_db(int index) {
+  const double raw_db = (-4.0 + (index + 0.5) / 8.0) * 10.0 * std::log10(2.0);
+  double low = -30.0, high = 40.0;
+  for (int step = 0; step < 100; ++step) {
+    const double middle = 0.5 * (low + high);
+    if (expected_raw_db(std::pow(10.0, middle / 10.0)) < raw_db) low = middle;
+    else high = middle;
+  }
+  return 0.5 * (low + high) - raw_db;
+}
+
+// Entries a raw value can select, two near a grid edge where the block's logarithm may round
+// either way
+std::pair<int, int> table_entries(double raw_db) {
+  const double position = (raw_db / (10.0 * std::log10(2.0)) + 4.0) * 8.0;
+  auto clamp_index = [](double value) {
+    return static_cast<int>(std::clamp(std::floor(value), 0.0, 63.0));
+  };
+  return {clamp_index(position - 0.08), clamp_index(position + 0.08)};
+}
+
 // Double-precision telemetry against the block, over metrics, rates and Doppler words
 void test_telemetry(Bench& bench, apd::Rng& rng) {
   auto& dut = bench.dut();
@@ -616,6 +757,10 @@ void test_telemetry(Bench& bench, apd::Rng& rng) {
   double worst_doppler = 0.0;
   uint64_t latency = 0;
   int32_t previous = 0;
+  double corrections[64];
+  for (int index = 0; index < 64; ++index) corrections[index] = table_correction_db(index);
+  std::printf("correction %.3f dB at the lowest entry, %.3f dB at the highest\n", corrections[0],
+              corrections[63]);
 
   // Reset values, then the first estimate
   CHECK(dut.telemetry_cn0 == 0x8000 && dut.telemetry_esn0 == 0x8000 && !dut.telemetry_valid &&
@@ -676,11 +821,17 @@ void test_telemetry(Bench& bench, apd::Rng& rng) {
       continue;
     }
     const double m = metric / 32768.0;
-    const double esn0 = 10.0 * std::log10(2.0 * m / (1.0 - m));
+    const double raw = 10.0 * std::log10(2.0 * m / (1.0 - m));
     const double symbol_rate = rate * (1e9 / 3.0 / 16.0) / 8589934592.0;
-    const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
-    const double esn0_error = std::fabs(static_cast<int16_t>(dut.telemetry_esn0) / 256.0 - esn0);
-    const double cn0_error = std::fabs(static_cast<int16_t>(dut.telemetry_cn0) / 256.0 - cn0);
+    const auto entries = table_entries(raw);
+    double esn0_error = 1e9, cn0_error = 1e9;
+    for (const int entry : {entries.first, entries.second}) {
+      const double esn0 = raw + corrections[entry];
+      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
+      esn0_error = std::min(esn0_error,
+                            std::fabs(static_cast<int16_t>(dut.telemetry_esn0) / 256.0 - esn0));
+      cn0_error = std::min(cn0_error, std::fabs(static_cast<int16_t>(dut.telemetry_cn0) / 256.0 - cn0));
+    }
     worst_esn0 = std::max(worst_esn0, esn0_error);
     worst_cn0 = std::max(worst_cn0, cn0_error);
   }
@@ -741,6 +892,7 @@ int main(int argc, char** argv) {
 
   if (test == "timeout_reentry") test_timeout_reentry(bench);
   else if (test == "fast_reacq") test_fast_reacq(bench);
+  else if (test == "locks_held") test_locks_held(bench);
   else if (test == "timeout_carrier_verify") test_timeout_carrier_verify(bench);
   else if (test == "timeout_carrier_track") test_timeout_carrier_track(bench);
   else if (test == "dropout_count_max") test_dropout_count_max(bench);

@@ -12,7 +12,8 @@ const char* state_name(int state) {
 
 uint32_t SupervisorEvents::packed() const {
   const bool fields[] = {agc_settled,     acq_detect,      acq_verified,         acq_verify_fail,
-                         acq_search_wrap, pn_lock,         code_settled,         timing_settled,
+                         acq_search_wrap, pn_lock,         pn_miss,              code_settled,
+                         timing_settled,
                          timing_no_transition, carrier_prelock, carrier_lock, carrier_settled,
                          symbol_lock,     ambiguity_resolved};
   uint32_t value = 0;
@@ -84,7 +85,9 @@ void SupervisorModel::step(const SupervisorInputs& inputs, const SupervisorConfi
   else if (state_ >= kCarrierTrack && !events.carrier_lock) target = kCarrierSweep;
   else if (state_ == kCarrierVerify) target = kCarrierSweep;
 
-  const bool fast_allowed = config.reacq_enable && stored_;
+  // A store is used for a fast pass only while it is younger than timeout_reacq, if that is set
+  const bool young = config.timeout_reacq == 0 || age_ / prescale_ < config.timeout_reacq;
+  const bool fast_allowed = config.reacq_enable && stored_ && young;
   const int pn_dropout_target = fast_allowed ? kPnVerify : kPnSearch;
 
   int next = state_;
@@ -168,14 +171,32 @@ void SupervisorModel::step(const SupervisorInputs& inputs, const SupervisorConfi
       fast_next = fast_ && !went_timeout && next == state_ + 1 && next <= kCarrierVerify;
   }
 
-  // Doppler store, from the current state
+  const bool watched = events.pn_lock && (events.carrier_lock || !watch_carrier) &&
+                       (events.symbol_lock || !watch_symbol);
+
+  // Doppler store, from the current state and lock hold
   if (state_ == kIdle || state_ == kPnSearch) {
     stored_ = false;
-  } else if (inputs.hsym && state_ >= kCarrierTrack && !fast_ && events.pn_lock &&
-             events.carrier_lock) {
+  } else if (inputs.hsym && state_ >= kCarrierTrack && !fast_ && locks_held_ && watched &&
+             !events.pn_miss) {
     stored_ = true;
     stored_doppler_ = inputs.doppler;
+    age_ = 0;
+  } else if (age_ < age_limit_) {
+    ++age_;
   }
+
+  // Lock hold: every watched lock at the latest strobe, frozen by a missed hold-in dwell
+  const bool tracking = state_ >= kCodePullin;
+  const bool holdoff = holdoff_left_ > 0;
+  if (changes || entry_ || !tracking || events.pn_miss) {
+    locks_held_ = false;
+  } else if (inputs.hsym) {
+    locks_held_ = watched && !holdoff;
+  }
+  if (events.pn_miss) holdoff_left_ = holdoff_length_;
+  else if (!tracking) holdoff_left_ = 0;
+  else if (holdoff) --holdoff_left_;
 
   // No-transition flag
   if (symbol_timeout) notrans_ = true;
@@ -197,6 +218,7 @@ SupervisorOutputs SupervisorModel::outputs(const SupervisorConfig& config) const
   out.entry = entry_;
   out.dttl_restart = dttl_restart_;
   out.fast_reacq = fast_;
+  out.locks_held = locks_held_;
   out.coast = fast_ && state_ == kPnVerify;
   out.window = config.reacq_window;
   out.stored_doppler = stored_doppler_;

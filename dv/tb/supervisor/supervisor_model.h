@@ -26,6 +26,7 @@ struct SupervisorEvents {
   bool acq_verify_fail = false;
   bool acq_search_wrap = false;
   bool pn_lock = false;
+  bool pn_miss = false;
   bool code_settled = false;
   bool timing_settled = false;
   bool timing_no_transition = false;
@@ -66,6 +67,7 @@ struct SupervisorOutputs {
   bool entry = true;
   bool dttl_restart = false;
   bool fast_reacq = false;
+  bool locks_held = false;
   bool coast = false;
   uint32_t window = 0;
   uint32_t stored_doppler = 0;
@@ -77,7 +79,9 @@ struct SupervisorOutputs {
 // Transaction-level receive-state machine written from doc/supervisor.rst
 class SupervisorModel {
  public:
-  explicit SupervisorModel(int prescale_log2 = 16) : prescale_(1ull << prescale_log2) {}
+  explicit SupervisorModel(int prescale_log2 = 16)
+      : prescale_(1ull << prescale_log2), holdoff_length_(prescale_ << 10),
+        age_limit_((prescale_ << 16) - 1) {}
 
   void reset();
   // Outputs after the next clock edge for the inputs of this cycle
@@ -99,6 +103,8 @@ class SupervisorModel {
   uint32_t timeout_limit(const SupervisorConfig& config) const;
 
   uint64_t prescale_;
+  uint64_t holdoff_length_;  // cycles of the miss hold-off
+  uint64_t age_limit_;       // saturation of the store age
   int state_ = kIdle;
   bool entry_ = true;
   bool dttl_restart_ = false;
@@ -108,6 +114,9 @@ class SupervisorModel {
   bool fast_ = false;
   bool stored_ = false;
   uint32_t stored_doppler_ = 0;
+  uint64_t age_ = 0;
+  bool locks_held_ = false;
+  uint64_t holdoff_left_ = 0;  // cycles of hold-off still to run
   uint64_t cycles_in_state_ = 0;
   Watch pn_;
   Watch carrier_;
