@@ -455,7 +455,8 @@ Configuration
    * - ``reacq_enable``
      - 1
      - 0
-     - Off until the units take the fast pass
+     - Off until the fast pass is measured faster than the full sequence with the code rate and
+       Doppler averages that follow ``locks_held``
    * - ``reacq_window``
      - 8
      - 4

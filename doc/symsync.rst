@@ -376,14 +376,19 @@ about 4096 updates (9.5 ms at 216 ksym/s), which takes most of the integrator
 noise of the wide strong-signal gains out of the coasting rate.
 
 The loop coasts in PN_VERIFY of a fast pass (``fast_reacq`` set), and in
-SYMBOL_SYNC and DATA_VALID while both ``locks_held`` and the DTTL lock are
-clear after the DTTL has locked once in the pass. While it coasts the loop does
+SYMBOL_SYNC and DATA_VALID while ``locks_held`` is clear and the DTTL lock has
+been clear for at least 2\ :sup:`lock_shift` half-symbols, after the DTTL has
+locked once in the pass. While it coasts the loop does
 not update, the integrator is loaded with ``held`` and the offset is
 ``held >>> 16``, so the NCO runs at the held rate with no proportional term.
 The DTTL lock condition keeps the loop running through a missed hold-in dwell
 alone, after which ``locks_held`` stays clear for 201 ms while the signal is
-still present. In a fade the DTTL lock falls within a few lock time constants,
-so the loop stops following the noise well before the dropout is declared.
+still present. At 48.3 dB-Hz the lock also drops for a few boundaries while the
+timing is briefly off, and a loop frozen at that moment cannot pull back. With
+the loop frozen at every drop, ``top_link.link_telemetry_48dbhz`` lost
+DATA_VALID within 40 ms of the step to 48.3 dB-Hz, so a drop must last one lock
+time constant before the loop coasts. In a fade the lock falls within a few
+time constants, well before the dropout is declared.
 "Locked once in the pass" is cleared by the entry to CODE_PULLIN of a full
 pass, a DTTL restart, and any state up to PN_VERIFY outside a fast pass. On entry to CODE_PULLIN
 of a fast pass the integrator and offset are kept, and the noncoherent loop
@@ -756,10 +761,10 @@ chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           81940     0.99    0.
 ``coast`` runs at 60 dB-Hz with the strong-signal settings and a stimulus
 3e-5 off the programmed rate, and removes the signal in DATA_VALID for 2000
 half-symbols before a fast PN_VERIFY. After a coast of 8000 half-symbols the
-mean strobe error of the last 64 strobes was 2.36 samples, against 11.57 for
+mean strobe error of the last 64 strobes was 3.52 samples, against 11.57 for
 a coast at the programmed rate and the 6-sample half width of the middle
 window, and ``timing_settled`` rose in the entry cycle of CODE_PULLIN. After
-33,000 half-symbols (9.36 samples) the settle test restarted. The DTTL locked
+33,000 half-symbols (9.61 samples) the settle test restarted. The DTTL locked
 and resolved after both.
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174

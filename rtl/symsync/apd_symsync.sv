@@ -86,7 +86,23 @@ module apd_symsync
   // COAST
   // Once the DTTL has locked in a pass, losing both its lock and locks_held means the signal has
   // gone, and the loop stops following the noise. A missed hold-in dwell alone keeps the loop.
-  logic had_lock_q;
+  // The lock must stay away for one lock time constant first, because at low C/N0 it drops for
+  // a few boundaries when the timing is off, and freezing the loop then loses the link.
+  logic        had_lock_q;
+  logic [15:0] unlocked_count_q;
+  logic        lock_gone;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlocked_count_q <= '0;
+    end else if (symsync_supervisor_lock || !dttl_run) begin
+      unlocked_count_q <= '0;
+    end else if (symsync_chain_hsym.valid && (unlocked_count_q != '1)) begin
+      unlocked_count_q <= unlocked_count_q + 1'b1;
+    end
+  end
+
+  assign lock_gone = unlocked_count_q >= (16'd1 << hostif_symsync_cfg.lock_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,7 +115,7 @@ module apd_symsync
   end
 
   assign coast = ((state == RxPnVerify) && fast)
-               || (dttl_run && had_lock_q && !symsync_supervisor_lock && !locks_held);
+               || (dttl_run && had_lock_q && lock_gone && !locks_held);
 
   // INPUT SAMPLE
   prompt_cplx_t sample_q;

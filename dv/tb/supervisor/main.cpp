@@ -4,10 +4,10 @@
 #include <cstdio>
 #include <memory>
 #include <string>
-#include <utility>
 
 #include "Vapd_tb_supervisor.h"
 #include "check.h"
+#include "esn0_bias.h"
 #include "options.h"
 #include "rng.h"
 #include "supervisor_model.h"
@@ -709,46 +709,6 @@ void test_random(Bench& bench, apd::Rng& rng, uint64_t cycles) {
   if (config.reacq_enable) CHECK(fast_completed > 0, "fast passes completed");
 }
 
-// ES/N0 BIAS MODEL
-// Expected raw Es/N0 in dB for a true Es/N0, from the terms of doc/interface.rst, Telemetry:
-// Costas jitter at BL = 500 Hz and 216 ksym/s, 0.143 dB of band-limiting, and the second-order
-// term of the logarithm over a dump of 8192 half-symbols.
-double expected_raw_db(double esn0) {
-  const double cn0 = esn0 * 216e3;
-  const double phase_variance = 500.0 / cn0 * (1.0 + 1.0 / esn0);
-  const double rho = 1.0 / (4.0 * phase_variance);
-  const double jitter = rho > 600.0 ? 1.0 - 0.5 / rho - 0.125 / (rho * rho)
-                                    : std::cyl_bessel_i(1.0, rho) / std::cyl_bessel_i(0.0, rho);
-  const double signal = esn0 * std::pow(10.0, -0.0143);
-  const double m = signal * jitter / (signal + 2.0);
-  const double spread = ((1.0 - m) * (1.0 - m) * (4.0 * signal + 2.0) + (1.0 + m) * (1.0 + m) * 2.0) /
-                        (8192.0 * (signal + 2.0) * (signal + 2.0));
-  const double curvature = 10.0 / std::log(10.0) * (1.0 / ((1.0 - m) * (1.0 - m)) - 1.0 / (m * m));
-  return 10.0 * std::log10(2.0 * m / (1.0 - m)) + 0.5 * curvature * spread;
-}
-
-// Correction in dB of table entry index, taken at the centre of its raw range
-double table_correction_db(int index) {
-  const double raw_db = (-4.0 + (index + 0.5) / 8.0) * 10.0 * std::log10(2.0);
-  double low = -30.0, high = 40.0;
-  for (int step = 0; step < 100; ++step) {
-    const double middle = 0.5 * (low + high);
-    if (expected_raw_db(std::pow(10.0, middle / 10.0)) < raw_db) low = middle;
-    else high = middle;
-  }
-  return 0.5 * (low + high) - raw_db;
-}
-
-// Entries a raw value can select, two near a grid edge where the block's logarithm may round
-// either way
-std::pair<int, int> table_entries(double raw_db) {
-  const double position = (raw_db / (10.0 * std::log10(2.0)) + 4.0) * 8.0;
-  auto clamp_index = [](double value) {
-    return static_cast<int>(std::clamp(std::floor(value), 0.0, 63.0));
-  };
-  return {clamp_index(position - 0.08), clamp_index(position + 0.08)};
-}
-
 // Double-precision telemetry against the block, over metrics, rates and Doppler words
 void test_telemetry(Bench& bench, apd::Rng& rng) {
   auto& dut = bench.dut();
@@ -758,7 +718,7 @@ void test_telemetry(Bench& bench, apd::Rng& rng) {
   uint64_t latency = 0;
   int32_t previous = 0;
   double corrections[64];
-  for (int index = 0; index < 64; ++index) corrections[index] = table_correction_db(index);
+  for (int index = 0; index < 64; ++index) corrections[index] = apd::esn0_entry_correction_db(index);
   std::printf("correction %.3f dB at the lowest entry, %.3f dB at the highest\n", corrections[0],
               corrections[63]);
 
@@ -823,7 +783,7 @@ void test_telemetry(Bench& bench, apd::Rng& rng) {
     const double m = metric / 32768.0;
     const double raw = 10.0 * std::log10(2.0 * m / (1.0 - m));
     const double symbol_rate = rate * (1e9 / 3.0 / 16.0) / 8589934592.0;
-    const auto entries = table_entries(raw);
+    const auto entries = apd::esn0_entries(raw);
     double esn0_error = 1e9, cn0_error = 1e9;
     for (const int entry : {entries.first, entries.second}) {
       const double esn0 = raw + corrections[entry];

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "esn0_bias.h"
 #include "expect.h"
 #include "link_common.h"
 
@@ -29,6 +30,23 @@ struct Sample {
   double true_doppler, phase_error;
   bool valid;
 };
+
+double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
+
+// Expected ratios of a raw Es/N0 with the bias correction, matched against either table entry
+// near a grid edge
+bool corrected_matches(double raw_db, double symbol_rate, const Sample& sample, double slack,
+                       double* esn0, double* cn0) {
+  const auto entries = esn0_entries(raw_db);
+  for (const int entry : {entries.first, entries.second}) {
+    *esn0 = raw_db + esn0_entry_correction_db(entry);
+    *cn0 = *esn0 + 10.0 * std::log10(symbol_rate);
+    if (std::fabs(sample.esn0 - *esn0) <= slack && std::fabs(sample.cn0 - *cn0) <= slack) {
+      return true;
+    }
+  }
+  return false;
+}
 
 // Received code position in chips at a given ADC cycle, as the harness builds it
 double true_chips(const SignalConfig& signal, double cycle, double period) {
@@ -119,10 +137,9 @@ void test_telemetry(VerilatedContext* context, const TestSetup& setup) {
     // ARITHMETIC AGAINST THE UNIT STATUS OF THE SAME SNAPSHOT
     const double m = sample.metric;
     if (m > 0.0 && m < 1.0) {
-      const double esn0 = 10.0 * std::log10(2.0 * m / (1.0 - m));
-      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
+      double esn0 = 0.0, cn0 = 0.0;
       const double slack = kArithmeticDb + 1.0 / 256.0;
-      if (std::fabs(sample.esn0 - esn0) > slack || std::fabs(sample.cn0 - cn0) > slack) {
+      if (!corrected_matches(esn0_of_metric(m), symbol_rate, sample, slack, &esn0, &cn0)) {
         ++ratio_wrong;
         std::printf("snapshot %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
                     index, m, esn0, cn0, sample.esn0, sample.cn0);
@@ -191,8 +208,6 @@ double jitter_limit_degrees(double cn0_dbhz) {
   return std::pow(10.0, std::log10(kJitterReference[0][1]) +
                             slope * (cn0_dbhz - kJitterReference[0][0]));
 }
-
-double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
 
 }  // namespace
 
@@ -267,10 +282,9 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
     // ARITHMETIC AGAINST THE LOCK METRIC OF THE SAME SNAPSHOT
     const double m = sample.metric;
     if (sample.valid && m > 0.0 && m < 1.0) {
-      const double esn0 = esn0_of_metric(m);
-      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
+      double esn0 = 0.0, cn0 = 0.0;
       const double slack = kArithmeticDb + 1.0 / 256.0;
-      if (std::fabs(sample.esn0 - esn0) > slack || std::fabs(sample.cn0 - cn0) > slack) {
+      if (!corrected_matches(esn0_of_metric(m), symbol_rate, sample, slack, &esn0, &cn0)) {
         ++ratio_wrong;
         std::printf("estimate %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
                     index, m, esn0, cn0, sample.esn0, sample.cn0);
