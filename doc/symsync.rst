@@ -360,7 +360,7 @@ The status field ``timing_error`` is a separate running average,
 Coasting
 --------
 
-Through a dropout the NCO coasts at the rate the loop had while every lock
+In a fast pass the NCO coasts at the rate the loop had while every lock
 held. The unit keeps a held rate, an average of the loop integrator that
 follows it only at loop updates while ``locks_held`` is set:
 
@@ -370,35 +370,36 @@ follows it only at loop updates while ``locks_held`` is set:
 
 ``held`` is an average of saturated integrator values, so it stays inside the
 integrator range without a limit of its own. It is cleared with the integrator
-on entry to CODE_PULLIN of a full pass
-and by a scan step, and it is not touched by a DTTL restart. The average spans
+on entry to CODE_PULLIN of a full pass and by a scan step, and it is not
+touched by a DTTL restart. The average spans
 about 4096 updates (9.5 ms at 216 ksym/s), which takes most of the integrator
 noise of the wide strong-signal gains out of the coasting rate.
 
-The loop coasts in PN_VERIFY of a fast pass (``fast_reacq`` set), and in
-SYMBOL_SYNC and DATA_VALID while ``locks_held`` is clear and the DTTL lock has
-been clear for at least 2\ :sup:`lock_shift` half-symbols, after the DTTL has
-locked once in the pass. While it coasts the loop does
-not update, the integrator is loaded with ``held`` and the offset is
-``held >>> 16``, so the NCO runs at the held rate with no proportional term.
-The DTTL lock condition keeps the loop running through a missed hold-in dwell
-alone, after which ``locks_held`` stays clear for 201 ms while the signal is
-still present. At 48.3 dB-Hz the lock also drops for a few boundaries while the
-timing is briefly off, and a loop frozen at that moment cannot pull back. With
-the loop frozen at every drop, ``top_link.link_telemetry_48dbhz`` lost
-DATA_VALID within 40 ms of the step to 48.3 dB-Hz, so a drop must last one lock
-time constant before the loop coasts. In a fade the lock falls within a few
-time constants, well before the dropout is declared.
-"Locked once in the pass" is cleared by the entry to CODE_PULLIN of a full
-pass, a DTTL restart, and any state up to PN_VERIFY outside a fast pass. On entry to CODE_PULLIN
-of a fast pass the integrator and offset are kept, and the noncoherent loop
-continues from the held rate.
+The loop coasts in PN_VERIFY of a fast pass (``fast_reacq`` set). While it
+coasts the loop does not update, the integrator is loaded with ``held`` and
+the offset is ``held >>> 16``, so the NCO runs at the held rate with no
+proportional term.
+
+Between the loss of the signal and the dropout the loop still runs, and the
+DTTL then follows the noise. We tried to freeze it in DATA_VALID once
+``locks_held`` was clear and the DTTL lock had been gone for
+2\ :sup:`lock_shift` half-symbols. That kept the ``coast`` test within 3.5
+samples, but ``top_link.link_telemetry_48dbhz`` then dropped from DATA_VALID to
+SYMBOL_SYNC within 40 ms of the step to 48.3 dB-Hz and did not return, where
+the same run without the freeze held DATA_VALID. At that C/N0 the lock drops
+for a while with the signal present, and a frozen loop cannot pull the timing
+back. The freeze is therefore not used, and the timing error at the start of a
+fast pass includes what the DTTL picked up from the noise.
+
+On entry to CODE_PULLIN of a fast pass the integrator and offset are kept,
+and the noncoherent loop continues from the held rate.
 
 The unit also counts the half-symbol strobes since ``locks_held`` was last
 set (15 bits, saturating). On entry to CODE_PULLIN of a fast pass, if the count
 is below 2\ :sup:`15` - 1 (76 ms at 216 ksym/s), both settle results and the
-transition flag are taken as passed, so ``timing_settled`` rises at once. The settle blocks run as usual from
-there, and a block that fails drops the flag. A longer coast restarts the
+transition flag are taken as passed, so ``timing_settled`` rises at once.
+The settle blocks run as usual from there, and a block that fails drops the
+flag. A longer coast restarts the
 settle test as in a full pass. Within that coast the held rate moves the
 timing by about 1.9 samples rms at 48.7 dB-Hz with the design-point gains (a
 rate spread of about 5.8e-5 samples per update, which the average barely
@@ -758,14 +759,15 @@ chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     2.40    0.
 chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           81940     0.99    0.90    6195    0.32    428
 ========================== ================================ ========= ======= ======= ======= ======= =========
 
-``coast`` runs at 60 dB-Hz with the strong-signal settings and a stimulus
-3e-5 off the programmed rate, and removes the signal in DATA_VALID for 2000
-half-symbols before a fast PN_VERIFY. After a coast of 8000 half-symbols the
-mean strobe error of the last 64 strobes was 3.52 samples, against 11.57 for
-a coast at the programmed rate and the 6-sample half width of the middle
-window, and ``timing_settled`` rose in the entry cycle of CODE_PULLIN. After
-33,000 half-symbols (9.61 samples) the settle test restarted. The DTTL locked
-and resolved after both.
+``coast`` (known issue) runs at 60 dB-Hz with the strong-signal settings and a
+stimulus 3e-5 off the programmed rate, and removes the signal in DATA_VALID for
+2000 half-symbols before a fast PN_VERIFY. After a coast of 8000 half-symbols
+the mean strobe error of the last 64 strobes was 12.11 samples, against 11.57
+for a coast at the programmed rate and the 6-sample half width of the middle
+window, because the DTTL followed the noise before the fast pass began (3.52
+samples with the freeze described under Coasting). ``timing_settled`` rose in
+the entry cycle of CODE_PULLIN. After 33,000 half-symbols the settle test
+restarted. The DTTL locked and resolved after both.
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
 and 347 samples), so their limits are larger. Ideal coherent BPSK gives about

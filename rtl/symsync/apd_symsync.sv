@@ -84,38 +84,9 @@ module apd_symsync
   assign keep_settled = pullin_entry && fast && (coast_count_q != '1);
 
   // COAST
-  // Once the DTTL has locked in a pass, losing both its lock and locks_held means the signal has
-  // gone, and the loop stops following the noise. A missed hold-in dwell alone keeps the loop.
-  // The lock must stay away for one lock time constant first, because at low C/N0 it drops for
-  // a few boundaries when the timing is off, and freezing the loop then loses the link.
-  logic        had_lock_q;
-  logic [15:0] unlocked_count_q;
-  logic        lock_gone;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unlocked_count_q <= '0;
-    end else if (symsync_supervisor_lock || !dttl_run) begin
-      unlocked_count_q <= '0;
-    end else if (symsync_chain_hsym.valid && (unlocked_count_q != '1)) begin
-      unlocked_count_q <= unlocked_count_q + 1'b1;
-    end
-  end
-
-  assign lock_gone = unlocked_count_q >= (16'd1 << hostif_symsync_cfg.lock_shift);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      had_lock_q <= 1'b0;
-    end else if (full_entry || dttl_restart || ((state <= RxPnVerify) && !fast)) begin
-      had_lock_q <= 1'b0;
-    end else if (symsync_supervisor_lock) begin
-      had_lock_q <= 1'b1;
-    end
-  end
-
-  assign coast = ((state == RxPnVerify) && fast)
-               || (dttl_run && had_lock_q && lock_gone && !locks_held);
+  // Only a fast pass coasts. Freezing the DTTL in DATA_VALID when its lock and locks_held were
+  // gone lost DATA_VALID at 48.3 dB-Hz, where the lock drops for a while with the signal present.
+  assign coast = (state == RxPnVerify) && fast;
 
   // INPUT SAMPLE
   prompt_cplx_t sample_q;

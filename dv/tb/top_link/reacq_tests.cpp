@@ -68,8 +68,10 @@ class ProbeLog {
   std::vector<Probe> probes_;
 };
 
+// Every lock that the state watches, as the supervisor requires for a store
 bool both_locks(const Probe& probe) {
-  const uint32_t locks = APD_RX_EVENTS_PN_LOCK_MASK | APD_RX_EVENTS_CARRIER_LOCK_MASK;
+  uint32_t locks = APD_RX_EVENTS_PN_LOCK_MASK | APD_RX_EVENTS_CARRIER_LOCK_MASK;
+  if (probe.state == APD_STATE_DATA_VALID) locks |= APD_RX_EVENTS_SYMBOL_LOCK_MASK;
   return (probe.events & locks) == locks && probe.state >= APD_STATE_CARRIER_TRACK;
 }
 
@@ -110,8 +112,8 @@ void check_fast_pass(const std::vector<Probe>& probes, size_t fade_index, size_t
   }
 
   // STORED DOPPLER
-  // The supervisor stores the word at every half-symbol with both locks, so the stored value
-  // lies between the words of the last locked probes.
+  // The supervisor stores the word at every half-symbol with every watched lock held, so the
+  // stored value lies between the words of the last locked probes.
   // A probe can miss the last update before the locks fell, so the range is widened by the
   // largest step between locked probes.
   std::vector<int32_t> locked;
