@@ -338,8 +338,8 @@ dropout itself is declared.
 ``locks_held`` is a flop that resets to clear. In each cycle the first rule that applies decides
 its next value:
 
-1. Clear, if the state is outside CODE_PULLIN to DATA_VALID, if ``entry`` is high, or if
-   ``pn_miss`` is high.
+1. Clear, if the state is outside CODE_PULLIN to DATA_VALID, if the state changes or is entered
+   again in this cycle, if ``entry`` is high, or if ``pn_miss`` is high.
 2. Clear, at a half-symbol strobe at which a watched lock (``pn_lock``, ``carrier_lock`` or
    ``symbol_lock``) is clear.
 3. Set, at a half-symbol strobe at which every watched lock is asserted, if no miss hold-off is
