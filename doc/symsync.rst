@@ -40,13 +40,14 @@ BPSK data on the real part once the Costas loop has locked.
 Modes
 -----
 
-The unit decodes its mode from ``sup_ctrl.state``. ``fast_reacq`` changes
-nothing here.
+The unit decodes its mode from ``sup_ctrl.state``, ``fast_reacq`` and
+``locks_held``.
 
 ================================ =============================================================
 State                            Behaviour
 ================================ =============================================================
 IDLE to PN_VERIFY                NCO free-runs at ``hsym_rate``, loop integrator and offset at zero
+PN_VERIFY of a fast pass         NCO coasts at the held rate (see Coasting)
 CODE_PULLIN                      noncoherent loop, window scan, no-transition detection
 CARRIER_SWEEP, CARRIER_VERIFY    noncoherent loop, or free-running if no transitions were found
 CARRIER_TRACK                    as above, and the amplitude loop runs
@@ -55,7 +56,7 @@ DATA_VALID                       as SYMBOL_SYNC, and soft symbols on ``symsync_h
 ================================ =============================================================
 
 Strobes are produced in every state. The loop integrator is cleared on entry to
-CODE_PULLIN, so the NCO starts from ``hsym_rate``. It is carried from
+CODE_PULLIN of a full pass, so the NCO starts from ``hsym_rate``. It is carried from
 CARRIER_TRACK into SYMBOL_SYNC, which keeps the rate continuous when the DTTL
 takes over. The amplitude loop starts in CARRIER_TRACK so that its gain has
 settled when the DTTL needs it.
@@ -325,8 +326,84 @@ cannot be narrowed much further. At 17 and 31 the model wanders by 0.6 sample
 rms, but a pull-in from near half a half-symbol then takes about 70,000
 boundaries, and ``timing_ki_shift`` has no larger value.
 
+Wander at 48.7 dB-Hz
+~~~~~~~~~~~~~~~~~~~~
+
+The specified limit on the mean strobe error over 400 half-symbols is 0.03 of
+a half-symbol (1.45 samples at 216 ksym/s), applied 20,000 half-symbols after
+``timing_settled`` rises. At 48.7 dB-Hz the design-point loop wanders by
+0.75 sample rms after settling, so a single run exceeds the limit with a
+probability of about 5 %.
+
+The specified second-order loop cannot do better at this detector efficiency.
+A block passes the settle test with up to about 2.4 samples of offset left, and
+the loop must remove most of it within the 20,000 half-symbols (46 ms), which
+needs a decay rate of at least about 27 per second. At a damping of 0.73 that
+is a noise bandwidth of at least 19.5 Hz, and with 80 samples of deviation per
+boundary such a loop wanders by at least 0.73 sample rms. We tried a tracking
+gear that halves the bandwidth at the same damping (``timing_kp_shift + 1``,
+``timing_ki_shift + 2``, 0.53 sample rms predicted):
+
+* Engaged when ``timing_settled`` rose, it brought ``chain_48dbhz_offset_375``
+  to 1.29 samples after pull-in and 1.44 in DATA_VALID, but left
+  ``chain_48dbhz`` 1.59 samples off, against 0.96 with the wide loop, because
+  that run settled 2.4 samples off.
+* Engaged one settle block later, ``chain_48dbhz`` held 1.10 samples, and
+  ``chain_48dbhz_offset_375`` missed again (1.63 and 1.56 samples).
+
+Both only move the failure between seeds, so the gear is not used, and
+``chain_48dbhz_offset_375`` stays a known issue.
+
 The status field ``timing_error`` is a separate running average,
 ``average += ((e << 8) - average) >>> 7``, kept for the host only.
+
+Coasting
+--------
+
+In a fast pass the NCO coasts at the rate the loop had while every lock
+held. The unit keeps a held rate, an average of the loop integrator that
+follows it only at loop updates while ``locks_held`` is set:
+
+.. code-block:: text
+
+   held = held + ((integrator - held) >>> 12)      (S48, same units as the integrator)
+
+``held`` is an average of saturated integrator values, so it stays inside the
+integrator range without a limit of its own. It is cleared with the integrator
+on entry to CODE_PULLIN of a full pass and by a scan step, and it is not
+touched by a DTTL restart. The average spans
+about 4096 updates (9.5 ms at 216 ksym/s), which takes most of the integrator
+noise of the wide strong-signal gains out of the coasting rate.
+
+The loop coasts in PN_VERIFY of a fast pass (``fast_reacq`` set). While it
+coasts the loop does not update, the integrator is loaded with ``held`` and
+the offset is ``held >>> 16``, so the NCO runs at the held rate with no
+proportional term.
+
+Between the loss of the signal and the dropout the loop still runs, and the
+DTTL then follows the noise. We tried to freeze it in DATA_VALID once
+``locks_held`` was clear and the DTTL lock had been gone for
+2\ :sup:`lock_shift` half-symbols. That kept the ``coast`` test within 3.5
+samples, but ``top_link.link_telemetry_48dbhz`` then dropped from DATA_VALID to
+SYMBOL_SYNC within 40 ms of the step to 48.3 dB-Hz and did not return, where
+the same run without the freeze held DATA_VALID. At that C/N0 the lock drops
+for a while with the signal present, and a frozen loop cannot pull the timing
+back. The freeze is therefore not used, and the timing error at the start of a
+fast pass includes what the DTTL picked up from the noise.
+
+On entry to CODE_PULLIN of a fast pass the integrator and offset are kept,
+and the noncoherent loop continues from the held rate.
+
+The unit also counts the half-symbol strobes since ``locks_held`` was last
+set (15 bits, saturating). On entry to CODE_PULLIN of a fast pass, if the count
+is below 2\ :sup:`15` - 1 (76 ms at 216 ksym/s), both settle results and the
+transition flag are taken as passed, so ``timing_settled`` rises at once.
+The settle blocks run as usual from there, and a block that fails drops the
+flag. A longer coast restarts the
+settle test as in a full pass. Within that coast the held rate moves the
+timing by about 1.9 samples rms at 48.7 dB-Hz with the design-point gains (a
+rate spread of about 5.8e-5 samples per update, which the average barely
+reduces at that loop bandwidth), inside the middle window of ±6 samples.
 
 Loop filter
 -----------
@@ -515,6 +592,7 @@ Settle ratio sum                 S32, Q1.15 units         none         exact
 Settle bound                     U48                      none         exact
 Loop integrator                  S48, 2^-48 hsym/sample   saturates    2^-48 hsym/sample
 Loop offset                      S32, 2^-32 hsym/sample   saturates    2^-32 hsym/sample
+Held rate                        S48, 2^-48 hsym/sample   none         2^-48, truncated
 In-phase arms I, M, H            S30 prompt units         saturates    exact
 Arm words                        S20                      saturates    2^arm_shift prompt units
 Amplitude register               U0.24                    saturates    2^-24
@@ -680,6 +758,16 @@ chain_48dbhz_offset_875    48.7 dB-Hz, offset 7/8           49172     1.31    1.
 chain_48dbhz               48.7 dB-Hz, offset 0.3           49172     2.40    0.96    5631    0.31    462
 chain_48dbhz_offset_400    48.7 dB-Hz, offset 0.4           81940     0.99    0.90    6195    0.32    428
 ========================== ================================ ========= ======= ======= ======= ======= =========
+
+``coast`` (known issue) runs at 60 dB-Hz with the strong-signal settings and a
+stimulus 3e-5 off the programmed rate, and removes the signal in DATA_VALID for
+2000 half-symbols before a fast PN_VERIFY. After a coast of 8000 half-symbols
+the mean strobe error of the last 64 strobes was 12.11 samples, against 11.57
+for a coast at the programmed rate and the 6-sample half width of the middle
+window, because the DTTL followed the noise before the fast pass began (3.52
+samples with the freeze described under Coasting). ``timing_settled`` rose in
+the entry cycle of CODE_PULLIN. After 33,000 half-symbols the settle test
+restarted. The DTTL locked and resolved after both.
 
 Errors at 60 ksym/s and 30 ksym/s are in samples of a longer half-symbol (174
 and 347 samples), so their limits are larger. Ideal coherent BPSK gives about

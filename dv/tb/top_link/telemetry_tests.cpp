@@ -3,6 +3,7 @@
 #include <string>
 #include <vector>
 
+#include "esn0_bias.h"
 #include "expect.h"
 #include "link_common.h"
 
@@ -23,20 +24,7 @@ constexpr unsigned kTickSyncCycles = 3;
 constexpr double kReplicaAgeCycles = 130.0;
 constexpr double kPhaseToleranceHalfChips = 2.0;
 
-constexpr double kCorrectionMaxDb = 0.53;  // largest entry of the Es/N0 bias table
-
 double q88(uint32_t field) { return static_cast<int16_t>(field & 0xffffu) / 256.0; }
-
-// Es/N0 and C/N0 against the raw ratio of the lock metric. With +esn0_table the bias correction
-// may add up to its largest entry, and C/N0 must still be Es/N0 plus 10 log10(Rs).
-bool ratio_matches(double m, double symbol_rate, double esn0, double cn0) {
-  const double raw = 10.0 * std::log10(2.0 * m / (1.0 - m));
-  const double slack = kArithmeticDb + 1.0 / 256.0;
-  const double rate_db = 10.0 * std::log10(symbol_rate);
-  if (std::fabs(cn0 - esn0 - rate_db) > 2.0 * slack) return false;
-  if (link_number("esn0_table", 0) == 0) return std::fabs(esn0 - raw) <= slack;
-  return esn0 - raw >= -slack && esn0 - raw <= kCorrectionMaxDb + slack;
-}
 
 // TLM_DOPPLER follows the Doppler word, or with +doppler_average the averaged word, which no
 // register shows
@@ -51,6 +39,23 @@ struct Sample {
   double true_doppler, phase_error;
   bool valid;
 };
+
+double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
+
+// Expected ratios of a raw Es/N0 with the bias correction, matched against either table entry
+// near a grid edge
+bool corrected_matches(double raw_db, double symbol_rate, const Sample& sample, double slack,
+                       double* esn0, double* cn0) {
+  const auto entries = esn0_entries(raw_db);
+  for (const int entry : {entries.first, entries.second}) {
+    *esn0 = raw_db + esn0_entry_correction_db(entry);
+    *cn0 = *esn0 + 10.0 * std::log10(symbol_rate);
+    if (std::fabs(sample.esn0 - *esn0) <= slack && std::fabs(sample.cn0 - *cn0) <= slack) {
+      return true;
+    }
+  }
+  return false;
+}
 
 // Received code position in chips at a given ADC cycle, as the harness builds it
 double true_chips(const SignalConfig& signal, double cycle, double period) {
@@ -141,9 +146,9 @@ void test_telemetry(VerilatedContext* context, const TestSetup& setup) {
     // ARITHMETIC AGAINST THE UNIT STATUS OF THE SAME SNAPSHOT
     const double m = sample.metric;
     if (m > 0.0 && m < 1.0) {
-      const double esn0 = 10.0 * std::log10(2.0 * m / (1.0 - m));
-      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
-      if (!ratio_matches(m, symbol_rate, sample.esn0, sample.cn0)) {
+      double esn0 = 0.0, cn0 = 0.0;
+      const double slack = kArithmeticDb + 1.0 / 256.0;
+      if (!corrected_matches(esn0_of_metric(m), symbol_rate, sample, slack, &esn0, &cn0)) {
         ++ratio_wrong;
         std::printf("snapshot %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
                     index, m, esn0, cn0, sample.esn0, sample.cn0);
@@ -215,7 +220,6 @@ double jitter_limit_degrees(double cn0_dbhz) {
                             slope * (cn0_dbhz - kJitterReference[0][0]));
 }
 
-double esn0_of_metric(double m) { return 10.0 * std::log10(2.0 * m / (1.0 - m)); }
 
 // Carrier recovery back on its design-point settings (the register reset values), for which the
 // bias of the estimate is specified. Every carrier field is a run-time one.
@@ -314,9 +318,9 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
     // ARITHMETIC AGAINST THE LOCK METRIC OF THE SAME SNAPSHOT
     const double m = sample.metric;
     if (sample.valid && m > 0.0 && m < 1.0) {
-      const double esn0 = esn0_of_metric(m);
-      const double cn0 = esn0 + 10.0 * std::log10(symbol_rate);
-      if (!ratio_matches(m, symbol_rate, sample.esn0, sample.cn0)) {
+      double esn0 = 0.0, cn0 = 0.0;
+      const double slack = kArithmeticDb + 1.0 / 256.0;
+      if (!corrected_matches(esn0_of_metric(m), symbol_rate, sample, slack, &esn0, &cn0)) {
         ++ratio_wrong;
         std::printf("estimate %u: m %.5f gives Es/N0 %.3f and C/N0 %.3f dB, read %.3f and %.3f\n",
                     index, m, esn0, cn0, sample.esn0, sample.cn0);
