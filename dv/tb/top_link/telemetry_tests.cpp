@@ -26,10 +26,10 @@ constexpr double kPhaseToleranceHalfChips = 2.0;
 
 double q88(uint32_t field) { return static_cast<int16_t>(field & 0xffffu) / 256.0; }
 
-// TLM_DOPPLER follows the Doppler word, or with +doppler_average the averaged word, which no
-// register shows
+// TLM_DOPPLER follows the averaged Doppler word, which no register shows, so only its accuracy
+// against the stimulus is checked. +doppler_average=0 compares it with the instantaneous word.
 bool doppler_matches(double telemetry_hz, double word_hz, double early_word_hz) {
-  if (link_number("doppler_average", 0) != 0) return true;
+  if (link_number("doppler_average", 1) != 0) return true;
   return std::fabs(telemetry_hz - word_hz) <= kArithmeticHz ||
          std::fabs(telemetry_hz - early_word_hz) <= kArithmeticHz;
 }
@@ -404,7 +404,7 @@ void test_telemetry_level(VerilatedContext* context, const TestSetup& setup) {
   }
   CHECK(std::fabs(doppler_mean) <= kConfidenceSigmas * doppler_spread / std::sqrt(n) + kArithmeticHz,
         "mean Doppler %+.2f Hz off the stimulus", doppler_mean);
-  if (link_number("doppler_average", 0) != 0) {
+  if (link_number("doppler_average", 1) != 0) {
     double word_square = 0.0;
     for (const Sample& sample : samples) {
       const double error = sample.doppler_word_hz - sample.true_doppler;
