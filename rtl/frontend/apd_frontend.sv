@@ -108,7 +108,8 @@ module apd_frontend
   assign unused_ctrl = ^{
     supervisor_frontend_ctrl.entry,
     supervisor_frontend_ctrl.dttl_restart,
-    supervisor_frontend_ctrl.fast_reacq
+    supervisor_frontend_ctrl.fast_reacq,
+    supervisor_frontend_ctrl.locks_held
   };
 
 endmodule

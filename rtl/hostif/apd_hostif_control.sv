@@ -73,7 +73,7 @@ module apd_hostif_control
   // Acquisition pulses other than the search wrap reach the supervisor only.
   logic unused_events;
   assign unused_events = ^{chain_hostif_events.acq_detect, chain_hostif_events.acq_verified,
-                           chain_hostif_events.acq_verify_fail};
+                           chain_hostif_events.acq_verify_fail, chain_hostif_events.pn_miss};
 
   // CHAIN RESET STATE
   always_ff @(posedge clk or negedge rst_n) begin
