@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab formal synth tb run mutants release coverage clean
+.PHONY: all lint test elab formal synth netlist_test tb run mutants release coverage clean
 
 all: lint test elab
 
@@ -39,9 +39,31 @@ test:
 coverage:
 	JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage
 
-# RELEASE RUNS (dv/tb/*/release.txt, too long for the per-landing CI)
+# RELEASE RUNS (dv/tb/*/release.txt, too long for the per-landing CI, then the netlist check)
 release:
 	TEST_LIST=release.txt TEST_TIME_LIMIT=14400 dv/run_tests.sh $(BUILD)/release
+	$(MAKE) synth
+	$(MAKE) netlist_test
+
+# GATE-LEVEL SIMULATION (the netlist of make synth)
+# Verilator runs the top bench on the netlist flattened over the Liberty cell functions, and
+# Icarus checks with the platform's cell models that the netlist leaves reset with known outputs.
+NETLIST_DIR  ?= $(abspath $(BUILD))/netlist
+SYNTH_NETLIST = $(SYNTH_DIR)/results/asap7/apd_top/base/1_2_yosys.v
+CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+netlist_test:
+	test -f $(SYNTH_NETLIST) || { echo "no netlist at $(SYNTH_NETLIST), run make synth first"; exit 1; }
+	mkdir -p $(NETLIST_DIR)
+	SYNTH_NETLIST=$(SYNTH_NETLIST) NETLIST_DIR=$(NETLIST_DIR) \
+	  yosys -q -l $(NETLIST_DIR)/yosys.log -c syn/netlist.tcl
+	NETLIST=$(NETLIST_DIR)/apd_top_flat.v TEST_LIST=netlist.txt TEST_TIME_LIMIT=7200 \
+	  dv/run_tests.sh $(NETLIST_DIR)
+	iverilog -g2012 -o $(NETLIST_DIR)/reset_x.vvp -s apd_tb_reset_x dv/tb/netlist/apd_tb_reset_x.sv \
+	  $(SYNTH_NETLIST) $(CELL_MODELS) $(shell syn/flist.sh rtl/macro_models/macro_models.f) \
+	  > $(NETLIST_DIR)/iverilog.log 2>&1 || { tail -20 $(NETLIST_DIR)/iverilog.log; exit 1; }
+	vvp -n $(NETLIST_DIR)/reset_x.vvp | tee $(NETLIST_DIR)/reset_x.log
+	tail -1 $(NETLIST_DIR)/reset_x.log | grep -qx PASS
 
 # FORMAL (SymbiYosys, every task of every dv/formal/*.sby except bmc, which prove covers)
 formal:
@@ -62,14 +84,22 @@ mutants:
 ifdef TB
 include dv/tb/$(TB)/build.mk
 # Every unit package is compiled into every testbench, because bound checkers may use them.
+# A netlist build (NETLIST set) takes the flattened netlist and the macro models instead, and has
+# no checkers, since the modules that they bind to are flattened away.
 UNIT_FS  := $(filter-out rtl/common/common.f rtl/macro_models/macro_models.f,$(wildcard rtl/*/*.f))
+ifdef NETLIST
+TB_FILES := $(NETLIST) $(shell syn/flist.sh rtl/macro_models/macro_models.f)
+CHECKERS :=
+else
 TB_FILES := $(shell { syn/flist.sh rtl/common/common.f; \
               for f in $(UNIT_FS); do syn/flist.sh $$f | grep '_pkg\.sv$$'; done; \
               for f in $(FLIST); do syn/flist.sh $$f; done; \
               syn/flist.sh rtl/macro_models/macro_models.f; } | awk '!seen[$$0]++')
+CHECKERS := $(wildcard dv/checkers/*.sv)
+endif
 TB_DIR   := $(BUILD)/$(TB)
 TB_BIN   := $(TB_DIR)/Vtb
-TB_SRCS  := $(TB_FILES) rtl/apd.f $(wildcard rtl/*/*.f) $(wildcard dv/checkers/*.sv) $(CPP) \
+TB_SRCS  := $(TB_FILES) rtl/apd.f $(wildcard rtl/*/*.f) $(CHECKERS) $(CPP) \
             $(wildcard dv/tb/$(TB)/*) $(wildcard dv/harness/*) $(wildcard dv/models/*)
 VFLAGS   := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O3 --top-module $(TOP) \
@@ -81,7 +111,7 @@ tb: $(TB_BIN)
 $(TB_BIN): $(TB_SRCS)
 	mkdir -p $(TB_DIR)
 	$(VERILATOR) $(VFLAGS) --Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN)) \
-	  $(TB_FILES) $(wildcard dv/checkers/*.sv) $(TB_SV) $(abspath $(CPP)) \
+	  $(TB_FILES) $(CHECKERS) $(TB_SV) $(abspath $(CPP)) \
 	  > $(TB_DIR)/build.log 2>&1 || { tail -40 $(TB_DIR)/build.log; exit 1; }
 
 run: $(TB_BIN)
