@@ -61,39 +61,42 @@ run_one() {
   shift 5
   local log="$build/logs/$tb.$name.log" rc
   if [[ ! -x $build/$tb/Vtb ]]; then
-    echo "$kind $tb $name 1 0" ; echo "no binary" > "$log"; return
+    echo "$kind $tb $name 1 0 0" ; echo "no binary" > "$log"; return
   fi
-  local seed start
+  local seed times TIMEFORMAT='%R %U %S'
   seed=$(printf '%s' "$tb.$name" | cksum | cut -d' ' -f1)
-  start=$(date +%s)
-  timeout "$limit" "$build/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000000 + 1)) "$@" > "$log" 2>&1
+  times=$({ time timeout "$limit" "$build/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000000 + 1)) \
+    "$@" > "$log" 2>&1; } 2>&1)
   rc=$?
   if [[ $rc -eq 0 ]] && ! tail -1 "$log" | grep -qx 'PASS'; then
     rc=1
   fi
-  echo "$kind $tb $name $rc $(($(date +%s) - start))"
+  read -r wall user system <<< "$times"
+  echo "$kind $tb $name $rc ${wall%.*} $(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.0f", u + s }')"
 }
 export -f run_one
 
-# Each line of the results file is KIND TB TEST EXIT-CODE SECONDS.
+# Each line of the results file is KIND TB TEST EXIT-CODE WALL-SECONDS PROCESSOR-SECONDS.
+# Processor time is kept beside wall time, because on a shared machine only it compares across runs.
 results="$build/logs/results.txt"
 run_start=$(date +%s)
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$limit" < "$jobfile" > "$results"
 
 # SUMMARY
 passed=0; failed=0; known=0
-while read -r kind tb name rc seconds; do
+while read -r kind tb name rc seconds processor; do
+  seconds="$seconds s, $processor s processor"
   if [[ $kind == xfail ]]; then
     known=$((known + 1))
     if [[ $rc -eq 0 ]]; then
-      echo "KNOWN ISSUE NOW PASSES: $tb.$name (${seconds} s)"
+      echo "KNOWN ISSUE NOW PASSES: $tb.$name ($seconds)"
     else
-      echo "known issue: $tb.$name (${seconds} s)"
+      echo "known issue: $tb.$name ($seconds)"
     fi
   elif [[ $rc -eq 0 ]]; then
-    passed=$((passed + 1)); echo "ok: $tb.$name (${seconds} s)"
+    passed=$((passed + 1)); echo "ok: $tb.$name ($seconds)"
   else
-    failed=$((failed + 1)); echo "FAILED: $tb.$name (${seconds} s, see $build/logs/$tb.$name.log)"
+    failed=$((failed + 1)); echo "FAILED: $tb.$name ($seconds, see $build/logs/$tb.$name.log)"
     tail -5 "$build/logs/$tb.$name.log"
   fi
 done < <(sort -k2,3 "$results")
