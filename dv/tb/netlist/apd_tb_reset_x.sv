@@ -53,9 +53,13 @@ module apd_tb_reset_x;
   always #1.5 clk = ~clk;
 
   // OUTPUT CHECK
+  // The outputs are packed into variables first, because Icarus 13 reports $isunknown of a
+  // concatenation as unknown even when every bit is known.
   task automatic sample(input string phase, input int cycle);
     logic [11:0] control;
+    logic [39:0] data;
     control = {vga_gain, apb_pready, apb_pslverr, axis_tvalid, irq};
+    data    = {apb_prdata, axis_tdata};
     if ($isunknown(control)) begin
       unknown_cycles++;
       if (unknown_cycles <= 4) begin
@@ -63,7 +67,7 @@ module apd_tb_reset_x;
                  cycle, vga_gain, apb_pready, apb_pslverr, axis_tvalid, irq);
       end
     end
-    if ($isunknown({apb_prdata, axis_tdata})) begin
+    if ($isunknown(data)) begin
       data_unknown_cycles++;
       if (data_unknown_cycles <= 2) begin
         $display("%s cycle %0d: apb_prdata %b axis_tdata %b", phase, cycle, apb_prdata, axis_tdata);
