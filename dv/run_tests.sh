@@ -22,14 +22,22 @@ if [[ ${#tbs[@]} -eq 0 ]]; then
 fi
 
 # BUILD
-build_failed=()
-for tb in "${tbs[@]}"; do
-  if ! make --no-print-directory tb TB="$tb" BUILD="$build" JOBS="$jobs" > "$build/logs/build_$tb.log" 2>&1; then
-    build_failed+=("$tb")
+# Testbenches build side by side with two compile jobs each, because Verilator's own front end
+# runs on one core. The reverse order starts the two top-level benches, the longest builds, first.
+build_one() {
+  local build=$1 tb=$2
+  if make --no-print-directory tb TB="$tb" BUILD="$build" JOBS=2 > "$build/logs/build_$tb.log" 2>&1; then
+    echo "built $tb"
+  else
     echo "BUILD FAILED: $tb (see $build/logs/build_$tb.log)"
     tail -20 "$build/logs/build_$tb.log"
   fi
-done
+}
+export -f build_one
+printf '%s\n' "${tbs[@]}" | sort -r | xargs -P $(( jobs > 2 ? jobs / 2 : 1 )) -I{} bash -c 'build_one "$0" {}' "$build" \
+  > "$build/logs/builds.txt"
+grep -v '^built ' "$build/logs/builds.txt"
+mapfile -t build_failed < <(awk '/^BUILD FAILED:/ { print $3 }' "$build/logs/builds.txt")
 
 # TEST LIST
 jobfile="$build/logs/jobs.txt"
