@@ -34,7 +34,7 @@ build_one() {
   fi
 }
 export -f build_one
-printf '%s\n' "${tbs[@]}" | sort -r | xargs -P $(( jobs > 2 ? jobs / 2 : 1 )) -I{} bash -c 'build_one "$0" {}' "$build" \
+printf '%s\n' "${tbs[@]}" | sort -r | xargs -P $(( (jobs + 1) / 2 )) -I{} bash -c 'build_one "$0" {}' "$build" \
   > "$build/logs/builds.txt"
 grep -v '^built ' "$build/logs/builds.txt"
 mapfile -t build_failed < <(awk '/^BUILD FAILED:/ { print $3 }' "$build/logs/builds.txt")
