@@ -46,8 +46,10 @@ release:
 	$(MAKE) netlist_test
 
 # GATE-LEVEL SIMULATION (the netlist of make synth)
-# Verilator runs the top bench on the netlist flattened over the Liberty cell functions, and
 # Icarus checks with the platform's cell models that the netlist leaves reset with known outputs.
+# Verilator then runs the netlist.txt tests of the top benches on the netlist flattened over the
+# Liberty cell functions. They take two jobs, so that only one netlist model builds at a time,
+# since each build takes about 9 GB.
 NETLIST_DIR  ?= $(abspath $(BUILD))/netlist
 SYNTH_NETLIST = $(SYNTH_DIR)/results/asap7/apd_top/base/1_2_yosys.v
 CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -55,15 +57,15 @@ CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 netlist_test:
 	test -f $(SYNTH_NETLIST) || { echo "no netlist at $(SYNTH_NETLIST), run make synth first"; exit 1; }
 	mkdir -p $(NETLIST_DIR)
-	SYNTH_NETLIST=$(SYNTH_NETLIST) NETLIST_DIR=$(NETLIST_DIR) \
-	  yosys -q -l $(NETLIST_DIR)/yosys.log -c syn/netlist.tcl
-	NETLIST=$(NETLIST_DIR)/apd_top_flat.v TEST_LIST=netlist.txt TEST_TIME_LIMIT=7200 \
-	  dv/run_tests.sh $(NETLIST_DIR)
 	iverilog -g2012 -o $(NETLIST_DIR)/reset_x.vvp -s apd_tb_reset_x dv/tb/netlist/apd_tb_reset_x.sv \
 	  $(SYNTH_NETLIST) $(CELL_MODELS) $(shell syn/flist.sh rtl/macro_models/macro_models.f) \
 	  > $(NETLIST_DIR)/iverilog.log 2>&1 || { tail -20 $(NETLIST_DIR)/iverilog.log; exit 1; }
 	vvp -n $(NETLIST_DIR)/reset_x.vvp | tee $(NETLIST_DIR)/reset_x.log
 	tail -1 $(NETLIST_DIR)/reset_x.log | grep -qx PASS
+	SYNTH_NETLIST=$(SYNTH_NETLIST) NETLIST_DIR=$(NETLIST_DIR) \
+	  yosys -q -l $(NETLIST_DIR)/yosys.log -c syn/netlist.tcl
+	NETLIST=$(NETLIST_DIR)/apd_top_flat.v TEST_LIST=netlist.txt TEST_TIME_LIMIT=14400 JOBS=2 \
+	  dv/run_tests.sh $(NETLIST_DIR)
 
 # FORMAL (SymbiYosys, every task of every dv/formal/*.sby except bmc, which prove covers)
 formal:
