@@ -49,7 +49,7 @@ release:
 # Icarus checks with the platform's cell models that the netlist leaves reset with known outputs.
 # Verilator then runs the netlist.txt tests of the top benches on the netlist flattened over the
 # Liberty cell functions. They take two jobs, so that only one netlist model builds at a time,
-# since each build takes about 9 GB.
+# since the Verilator front end alone takes 8.5 GB on the whole top.
 NETLIST_DIR  ?= $(abspath $(BUILD))/netlist
 SYNTH_NETLIST = $(SYNTH_DIR)/results/asap7/apd_top/base/1_2_yosys.v
 CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
