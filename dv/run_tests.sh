@@ -23,7 +23,7 @@ fi
 
 # BUILD
 # Testbenches build side by side with two compile jobs each, because Verilator's own front end
-# runs on one core. The reverse order starts the two top-level benches, the longest builds, first.
+# runs on one core. The reverse order starts the longest builds (track, top_link, top) first.
 build_one() {
   local build=$1 tb=$2
   if make --no-print-directory tb TB="$tb" BUILD="$build" JOBS=2 > "$build/logs/build_$tb.log" 2>&1; then
