@@ -22,14 +22,22 @@ if [[ ${#tbs[@]} -eq 0 ]]; then
 fi
 
 # BUILD
-build_failed=()
-for tb in "${tbs[@]}"; do
-  if ! make --no-print-directory tb TB="$tb" BUILD="$build" JOBS="$jobs" > "$build/logs/build_$tb.log" 2>&1; then
-    build_failed+=("$tb")
+# Testbenches build side by side with two compile jobs each, because Verilator's own front end
+# runs on one core. The reverse order starts the longest builds (track, top_link, top) first.
+build_one() {
+  local build=$1 tb=$2
+  if make --no-print-directory tb TB="$tb" BUILD="$build" JOBS=2 > "$build/logs/build_$tb.log" 2>&1; then
+    echo "built $tb"
+  else
     echo "BUILD FAILED: $tb (see $build/logs/build_$tb.log)"
     tail -20 "$build/logs/build_$tb.log"
   fi
-done
+}
+export -f build_one
+printf '%s\n' "${tbs[@]}" | sort -r | xargs -P $(( (jobs + 1) / 2 )) -I{} bash -c 'build_one "$0" {}' "$build" \
+  > "$build/logs/builds.txt"
+grep -v '^built ' "$build/logs/builds.txt"
+mapfile -t build_failed < <(awk '/^BUILD FAILED:/ { print $3 }' "$build/logs/builds.txt")
 
 # TEST LIST
 jobfile="$build/logs/jobs.txt"
@@ -61,36 +69,46 @@ run_one() {
   shift 5
   local log="$build/logs/$tb.$name.log" rc
   if [[ ! -x $build/$tb/Vtb ]]; then
-    echo "$kind $tb $name 1" ; echo "no binary" > "$log"; return
+    echo "$kind $tb $name 1 0 0" ; echo "no binary" > "$log"; return
   fi
-  local seed
+  local seed times TIMEFORMAT='%R %U %S'
   seed=$(printf '%s' "$tb.$name" | cksum | cut -d' ' -f1)
-  timeout "$limit" "$build/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000000 + 1)) "$@" > "$log" 2>&1
+  times=$({ time timeout "$limit" "$build/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000000 + 1)) \
+    "$@" > "$log" 2>&1; } 2>&1)
   rc=$?
   if [[ $rc -eq 0 ]] && ! tail -1 "$log" | grep -qx 'PASS'; then
     rc=1
   fi
-  echo "$kind $tb $name $rc"
+  read -r wall user system <<< "$times"
+  echo "$kind $tb $name $rc ${wall%.*} $(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.0f", u + s }')"
 }
 export -f run_one
 
+# Each line of the results file is KIND TB TEST EXIT-CODE WALL-SECONDS PROCESSOR-SECONDS.
+# Processor time is kept beside wall time, because on a shared machine only it compares across runs.
 results="$build/logs/results.txt"
+run_start=$(date +%s)
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$limit" < "$jobfile" > "$results"
 
 # SUMMARY
 passed=0; failed=0; known=0
-while read -r kind tb name rc; do
+while read -r kind tb name rc seconds processor; do
+  seconds="$seconds s, $processor s processor"
   if [[ $kind == xfail ]]; then
     known=$((known + 1))
-    if [[ $rc -eq 0 ]]; then echo "KNOWN ISSUE NOW PASSES: $tb.$name"; else echo "known issue: $tb.$name"; fi
+    if [[ $rc -eq 0 ]]; then
+      echo "KNOWN ISSUE NOW PASSES: $tb.$name ($seconds)"
+    else
+      echo "known issue: $tb.$name ($seconds)"
+    fi
   elif [[ $rc -eq 0 ]]; then
-    passed=$((passed + 1)); echo "ok: $tb.$name"
+    passed=$((passed + 1)); echo "ok: $tb.$name ($seconds)"
   else
-    failed=$((failed + 1)); echo "FAILED: $tb.$name (see $build/logs/$tb.$name.log)"
+    failed=$((failed + 1)); echo "FAILED: $tb.$name ($seconds, see $build/logs/$tb.$name.log)"
     tail -5 "$build/logs/$tb.$name.log"
   fi
-done < <(sort "$results")
+done < <(sort -k2,3 "$results")
 failed=$((failed + ${#build_failed[@]}))
 echo "known issues run: $known"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $(($(date +%s) - run_start)) s of tests on $jobs jobs"
 [[ $failed -eq 0 && $passed -gt 0 ]]
