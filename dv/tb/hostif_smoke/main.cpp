@@ -44,10 +44,10 @@ constexpr int kStateIdle = APD_STATE_IDLE;
 constexpr int kStateDataValid = APD_STATE_DATA_VALID;
 
 // Event bit positions in the packed events bundle (MSB first in the package)
-constexpr int kEventPnLock = 8;
+constexpr int kEventPnLock = 9;
 constexpr int kEventCarrierLock = 3;
 constexpr int kEventSymbolLock = 1;
-constexpr int kEventSearchWrap = 9;
+constexpr int kEventSearchWrap = 10;
 
 // Arbitrary-width bit vector, little-endian words
 class Bits {
@@ -118,7 +118,7 @@ const Layout kAcqStatus{{"peak_index", 12}, {"peak_energy", 32}, {"noise_floor",
                         {"detect_count", 16}, {"bin", 6}, {"wrap_count", 16}};
 const Layout kDllStatus{{"discriminator", 16}, {"integrator", 36}};
 const Layout kCarrierStatus{{"doppler", 32}, {"lock_metric", 16}, {"arm_gain", 16},
-                            {"falselock_count", 8}};
+                            {"falselock_count", 8}, {"doppler_avg", 32}};
 const Layout kSymsyncStatus{{"gain", 16},       {"lock_metric", 16}, {"timing_error", 16},
                             {"count_even", 12}, {"count_odd", 12},   {"mid_parity", 1}};
 const Layout kTelemetry{{"valid", 1}, {"cn0", 16}, {"esn0", 16}, {"doppler", 32}, {"code_phase", 21}};
