@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Usage: dv/mutants/draw.py [--out FILE] [--list] [--add UNIT:CLASS ...]
+# Usage: dv/mutants/draw.py [--out FILE] [--list] [--file PATH ...] [--add UNIT:CLASS ...]
 import argparse
 import hashlib
 import os
@@ -37,6 +37,10 @@ FILE_TEST = {
     "apd_codegen_chips.sv": "codegen.truncated",
     "apd_codegen_shape.sv": "codegen.rate_5",
     "apd_acq_holdin.sv": "acq.holdin",
+    "apd_acq_handover.sv": "acq.handover_closed_rate",
+    "apd_acq_divider.sv": "acq.handover_closed_rate",
+    "apd_codegen_coast.sv": "codegen.coast",
+    "apd_supervisor_telemetry.sv": "supervisor.telemetry",
     "apd_hostif_config.sv": "hostif_smoke.apply",
     "apd_hostif_control.sv": "hostif_smoke.interrupt",
     "apd_hostif_stream.sv": "hostif_smoke.stream",
@@ -335,11 +339,12 @@ def main():
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     parser.add_argument("--add", nargs="*", default=[], help="append one row of each UNIT:CLASS to the table")
+    parser.add_argument("--file", nargs="*", default=[], help="draw only from these RTL files")
     options = parser.parse_args()
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     os.chdir(root)
 
-    pool = list(candidates(root))
+    pool = [row for row in candidates(root) if not options.file or row[1] in options.file]
     if options.list:
         for row in pool:
             print("\t".join(str(field) for field in row))
