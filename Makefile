@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab formal synth tb run mutants release coverage clean
+.PHONY: all lint test elab formal synth pnr tb run mutants release coverage clean
 
 all: lint test elab
 
@@ -30,6 +30,20 @@ synth:
 	  APD_ROOT=$(CURDIR) APD_BUILD=$(SYNTH_DIR) NUM_CORES=$(JOBS) WORK_HOME=$(SYNTH_DIR) synth
 	SYNTH_DIR=$(SYNTH_DIR) APD_ROOT=$(CURDIR) sta -exit syn/sta.tcl | tee $(SYNTH_DIR)/timing.rpt
 	python3 syn/report.py $(SYNTH_DIR)
+
+# LAYOUT (one unit per run, e.g. make pnr UNIT=carrier; the flow runs in PNR_DIR)
+UNIT       ?= frontend
+PNR_DIR    ?= $(abspath $(BUILD))/pnr/$(UNIT)
+PNR_PARAMS ?=
+PNR_FLOW   := $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              APD_ROOT=$(CURDIR) APD_BUILD=$(PNR_DIR) APD_UNIT=$(UNIT) APD_PARAMS="$(PNR_PARAMS)" \
+              NUM_CORES=$(JOBS) WORK_HOME=$(PNR_DIR)
+pnr:
+	mkdir -p $(PNR_DIR)
+	{ syn/flist.sh $(RTL_F); realpath syn/apd_suphost.sv; } > $(PNR_DIR)/synth_files.txt
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_apd_sta
+	python3 syn/pnr_report.py $(PNR_DIR) $(UNIT)
 
 # TESTS
 test:
