@@ -36,10 +36,9 @@ endif
 
 # MACROS
 ifneq ($(filter top acq,$(APD_UNIT)),)
-  export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                           $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-  export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-                           $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+  apd_macros = fakeregfile_128x64 fakeram7_64x21 fakeram7_256x32
+  export ADDITIONAL_LEFS = $(foreach macro,$(apd_macros),$(PLATFORM_DIR)/lef/$(macro).lef)
+  export ADDITIONAL_LIBS = $(foreach macro,$(apd_macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*

@@ -9,7 +9,9 @@ foreach pattern {AO OA SIMPLE INVBUF} {
   }
 }
 read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-read_liberty $lib_dir/fakeregfile_128x64.lib
+foreach macro {fakeregfile_128x64 fakeram7_64x21 fakeram7_256x32} {
+  read_liberty $lib_dir/$macro.lib
+}
 
 read_verilog $synth_dir/results/asap7/apd_top/base/1_2_yosys.v
 link_design apd_top
