@@ -53,6 +53,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
-# Hold is repaired with 20 ps in hand, because the flow repairs it on estimated parasitics
+# Hold is repaired with 10 ps in hand, because the flow repairs it on estimated parasitics
 # and the extracted ones after detailed routing move fast-corner hold by a few picoseconds.
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
