@@ -16,4 +16,5 @@ faults found in the plan and the tests that cover them.
    carrier
    symsync
    supervisor
+   layout
    design_review

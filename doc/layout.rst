@@ -1,0 +1,153 @@
+Layout
+======
+
+The receiver is laid out unit by unit in the stock OpenROAD flow on ASAP7, at
+the 3.0 ns clock and at both the slow (WC) and fast (BC) corners. The whole
+design is too large to route flat on our machines (about 320,000 cells after
+synthesis, and a 60,000-cell ASAP7 block already needs about 18 GB to route),
+so every unit is a block of its own, and the acquisition engine is closed at a
+reduced correlator count.
+
+How make pnr works
+------------------
+
+``make pnr UNIT=<unit>`` runs the flow from synthesis to the final report in
+``PNR_DIR`` (by default ``build/pnr/<unit>``, which can be any folder outside
+the source tree), then times the routed block and checks it. The flow uses the
+same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``. The unit
+selects the top module and the macros, and everything else is shared:
+
+- synthesis through slang with ``-noabc``, flat for a unit
+- corners WC and BC from the platform's NLDM libraries plus the macro libraries
+- the register-file and RAM macros only for ``acq``, with a 2 um halo
+- ``CORE_UTILIZATION`` 40 % and ``PLACE_DENSITY`` 0.55, both overridable on
+  the command line
+- ``NUM_CORES`` from ``JOBS``, which defaults to ``nproc``
+
+=========== ===================== ==================================================
+Unit        Top module            Contents
+=========== ===================== ==================================================
+frontend    ``apd_frontend``      NCO, mixer, CIC, halfbands, AGC
+codegen     ``apd_codegen``       LFSRs, code NCO, E/P/L, shaped prompt
+dll         ``apd_dll``           early and late correlators, discriminator, loop
+carrier     ``apd_carrier``       despreader, arms, Costas loop, sweep, lock detector
+symsync     ``apd_symsync``       timing NCO, timing loop, DTTL, ambiguity resolver
+suphost     ``apd_suphost``       supervisor, telemetry and host interface
+acq         ``apd_acq``           acquisition engine, reduced by ``PNR_PARAMS``
+=========== ===================== ==================================================
+
+``apd_suphost`` (``syn/apd_suphost.sv``) is a layout-only wrapper. It wires
+``apd_supervisor``, ``apd_supervisor_telemetry`` and ``apd_hostif`` exactly as
+``apd_top`` does and is not part of any RTL file list.
+
+The reduced acquisition engine is built with
+``make pnr UNIT=acq PNR_PARAMS="AcqCorrelators 32"``. The parameter keeps the
+per-group structure (one lane, line slice and register file per group of 16
+correlators) and takes 32, 64, 128 or 256.
+
+After the flow, ``syn/pnr_sta.tcl`` loads the final database with its
+extracted parasitics and reports, at each corner, the worst setup and hold
+slack, their total negative slack and the clock skew, plus the cell count and
+area. ``syn/pnr_report.py`` reads that report, the routing logs and the DRC
+report, prints the figures and fails on a missing report, an unknown line in
+the timing sections or any missed target. The targets are:
+
+- no negative setup or hold slack at WC or BC, including recovery and removal
+- no global routing overflow and no violation left by the detailed router
+
+Constraints
+-----------
+
+Every port except the clock has a maximum delay of 900 ps (30 % of the
+period) and a minimum delay of 150 ps, for inputs and outputs alike, and the
+clock uncertainty is 50 ps. At a unit boundary the neighbours are flops on the
+same clock, so these delays are a budget for the wiring between units.
+
+Two exceptions exist, each with a reason:
+
+- ``tick`` is asynchronous and enters through a two-flop synchronizer, so it
+  is a false path.
+- ``rst_n`` of the whole design only feeds the reset synchronizers, so it is a
+  false path there. A unit receives the synchronized reset from a flop, so in
+  a unit layout ``rst_n`` (and ``chain_rst_n`` of ``apd_suphost``) is timed
+  with the port delays, which checks recovery and removal.
+
+Results
+-------
+
+The figures of the next table come from ``syn/pnr_report.py`` at the end
+of ``make pnr`` with ``JOBS=4``. Slack and skew are in picoseconds, and the clock
+skew is the latency difference of the worst setup pair less reconvergence
+pessimism, without the 50 ps uncertainty. Run time is the sum of the flow
+steps, and memory is the largest peak of any step.
+
+========================= ===========================
+Figure                    frontend
+========================= ===========================
+Make target               ``make pnr UNIT=frontend``
+Commit                    290784b
+Cells after layout        22,354
+Area                      2,859 um²
+Utilization               44.0 %
+Setup WNS / TNS, WC       +740.7 / 0
+Hold WNS / TNS, WC        +30.5 / 0
+Setup WNS / TNS, BC       +1,466.0 / 0
+Hold WNS / TNS, BC        -5.3 / -329.7 (miss)
+Clock skew, WC / BC       22.7 / 14.2
+Router DRC violations     0
+Global routing overflow   0
+Run time                  82 min
+Peak memory               6.8 GB
+========================= ===========================
+
+The front end meets setup with 740 ps to spare at WC, and every net is routed
+without a violation. It misses hold at BC by 5.3 ps. The worst paths are short
+flop-to-flop paths inside the second halfband (``acc_re_q`` to
+``halfband_stage_sample_q``).
+The flow had repaired hold to zero slack on estimated parasitics after global
+routing, and the extracted parasitics after detailed routing moved those paths
+by a few picoseconds. We therefore repair hold with a 10 ps margin
+(``HOLD_SLACK_MARGIN``). A 20 ps margin was tried first on the code generator,
+where hold repair reached +13.6 ps and then stopped at the flow's buffer limit
+(RSZ-0060) during clock tree synthesis, so no figures exist for that attempt.
+
+Every unit also has positive setup slack at WC before placement, with ideal
+clocks, so no long path was found in any unit. These figures come from the
+flow's synthesis step with this config (the synthesis half of ``make pnr``),
+with the netlist then read into OpenSTA with ``syn/constraints.sdc`` by hand,
+outside any make target:
+
+=========== ================= ================
+Unit        Cells (synthesis) Setup slack (ps)
+=========== ================= ================
+codegen     6,421             +729.9
+dll         11,590            +450.0
+frontend    19,570            +781.5
+suphost     21,723            +985.1
+symsync     28,259            +449.2
+carrier     29,146            +779.5
+acq (32)    30,469            +870.6
+acq (64)    48,171            +1,009.6
+=========== ================= ================
+
+The acquisition engine is laid out with 32 correlators (two groups). The
+64-correlator build has 48,171 cells, and at the memory we measured for the
+front end (6.8 GB for 22,000 cells) we estimate about 15 GB to route it, well
+past the 10 GB that one layout run may take on our machines. The 32-correlator
+build (30,469 cells) comes to about 10 GB by the same estimate, so it is the
+largest reduced size that fits. The full engine (about 195,000 cells) is out
+of reach for the same reason.
+
+What was not run
+----------------
+
+- The second front-end attempt with the hold margin, and the layouts of the
+  code generator (second attempt), code loop, supervisor with host
+  interface, symbol synchronizer, carrier recovery and the 32-correlator
+  acquisition engine, were started one after another with the flow files of
+  commit 620c1f7 but had not finished when this note was written. Their
+  figures are not in the table, and none of them counts as closed.
+- The whole design with the units as hard macros (the flow's hierarchical
+  block support) was not attempted, because not every unit has closed.
+- No KLayout DRC or LVS was run. The figures above are those of the router
+  and of OpenSTA with extracted parasitics.
