@@ -79,26 +79,28 @@ The figures of the next table come from ``syn/pnr_report.py`` at the end
 of ``make pnr`` with ``JOBS=4``. Slack and skew are in picoseconds, and the clock
 skew is the latency difference of the worst setup pair less reconvergence
 pessimism, without the 50 ps uncertainty. Run time is the sum of the flow
-steps, and memory is the largest peak of any step.
+steps, and memory is the largest peak of any step. Run times vary with the load
+of the shared machine.
 
-========================= ===========================
-Figure                    frontend
-========================= ===========================
-Make target               ``make pnr UNIT=frontend``
-Commit                    290784b
-Cells after layout        22,354
-Area                      2,859 um²
-Utilization               44.0 %
-Setup WNS / TNS, WC       +740.7 / 0
-Hold WNS / TNS, WC        +30.5 / 0
-Setup WNS / TNS, BC       +1,466.0 / 0
-Hold WNS / TNS, BC        -5.3 / -329.7 (miss)
-Clock skew, WC / BC       22.7 / 14.2
-Router DRC violations     0
-Global routing overflow   0
-Run time                  82 min
-Peak memory               6.8 GB
-========================= ===========================
+========================= ========================== ======================
+Figure                    frontend                   dll
+========================= ========================== ======================
+Make target               ``make pnr UNIT=frontend`` ``make pnr UNIT=dll``
+Commit                    290784b                    620c1f7
+Cells after layout        22,354                     13,318
+Area                      2,859 um²                  1,649 um²
+Utilization               44.0 %                     44.0 %
+Setup WNS / TNS, WC       +740.7 / 0                 +275.2 / 0
+Hold WNS / TNS, WC        +30.5 / 0                  +38.7 / 0
+Setup WNS / TNS, BC       +1,466.0 / 0               +1,262.4 / 0
+Hold WNS / TNS, BC        -5.3 / -329.7 (miss)       +5.6 / 0
+Clock skew, WC / BC       22.7 / 14.2                20.9 / 12.8
+Router DRC violations     0                          0
+Global routing overflow   0                          0
+Run time                  82 min                     20 min
+Peak memory               6.8 GB                     4.6 GB
+Result                    hold miss at BC            every target met
+========================= ========================== ======================
 
 The front end meets setup with 740 ps to spare at WC, and every net is routed
 without a violation. It misses hold at BC by 5.3 ps. The worst paths are short
@@ -107,7 +109,8 @@ flop-to-flop paths inside the second halfband (``acc_re_q`` to
 The flow had repaired hold to zero slack on estimated parasitics after global
 routing, and the extracted parasitics after detailed routing moved those paths
 by a few picoseconds. We therefore repair hold with a 10 ps margin
-(``HOLD_SLACK_MARGIN``). A 20 ps margin was tried first on the code generator,
+(``HOLD_SLACK_MARGIN``), and the code loop, the first unit laid out with it,
+meets every target. A 20 ps margin was tried first on the code generator,
 where hold repair reached +13.6 ps and then stopped at the flow's buffer limit
 (RSZ-0060) during clock tree synthesis, so no figures exist for that attempt.
 
@@ -142,8 +145,7 @@ What was not run
 ----------------
 
 - The second front-end attempt with the hold margin, and the layouts of the
-  code generator (second attempt), code loop, supervisor with host
-  interface, symbol synchronizer, carrier recovery and the 32-correlator
+  code generator (second attempt), supervisor with host interface, symbol synchronizer, carrier recovery and the 32-correlator
   acquisition engine, were started one after another with the flow files of
   commit 620c1f7 but had not finished when this note was written. Their
   figures are not in the table, and none of them counts as closed.
