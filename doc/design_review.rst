@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
 reading of the plan against the requirements raised five more cases (R13 to R17), and
-verification raised eleven more (R18 to R28). Each row below
+verification raised eleven more (R18 to R28). A later change of the plan, the code-rate
+handover and the coasting rules of fast reacquisition, was reviewed in the same way (H1 to H5),
+and the rows after it come from verification and layout of that change. Each row below
 gives the failing case, its severity, the fix, and the test or run that covers it. Test names
 are ``<testbench>.<test>`` from ``dv/tb/<testbench>/tests.txt`` and run under ``make test``
 unless the row says otherwise. A row marked open has no covering test yet, and the README lists
@@ -248,8 +250,9 @@ it as a known issue.
        48.3 dB-Hz, so a perfect prompt gives 1.026 F in hold-in, not 1.07 F. At 0.992 F a dwell
        with 1.8 dB of prompt loss misses with a probability of about 0.14.
      - medium
-     - None yet (open). A lower ``holdin_mult`` or longer hold-in dwells would restore the
-       margin.
+     - None yet (open). The acquisition notes give the false-hold and false-drop probability
+       per dwell at 48.3 dB-Hz from the floor model. Hold-in dwells of 2N pieces at 0.980 F
+       would give a drop probability of 2e-4 at 1.8 dB of loss, and are not built.
      - ``acq_stats.holdin_noise``, ``holdin_signal_000``, ``_010``, ``_020`` and the release
        runs ``holdin_noise_design_point`` and ``holdin_signal_design_point``.
    * - R27
@@ -257,9 +260,11 @@ it as a known issue.
        formed from the same samples, so it spreads about sixteen times more. At N = 15,000 the
        false-alarm rate of a dwell then moves by about 40 % rms.
      - medium
-     - The acquisition document now gives the spread from the floor model and its effect.
-       False alarms at N = 15,000 are not measured (open).
-     - The acq_stats floor model (``+model_only``), outside the test list.
+     - The acquisition document now gives the spread from the floor model and its effect. The
+       double-precision model gives 0.102 per dwell at a programmed 0.10 over 2,598 dwells at
+       N = 15,000, 0.035 at 0.03 (17 % high) and 0.010 at 0.01. The engine run is open.
+     - The acq_stats floor model (``+model_only``), and the release run
+       ``acq_stats.false_alarm_design_point`` (not run yet).
    * - R28
      - At 5 Mchip/s the count of ``top.top_symbol_errors_5m`` fell inside the recovery from the
        8.7 dB step to 51.3 dB-Hz. V1 entered CARRIER_TRACK from an average biased by the
@@ -272,3 +277,158 @@ it as a known issue.
        not measured (open).
      - ``top.top_symbol_errors_5m`` and ``top.top_symbol_errors_5m_seed2`` (xfail on its
        0.3 dB limit).
+
+Code-rate handover, fast reacquisition and layout
+-------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 27 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - At 51.3 dB-Hz and above the first bin to cross can be three or four bins off. The peak
+       smears over several cells, and a drift taken from fixed-rate dwells is 10 to 15 chip/s
+       off.
+     - serious
+     - Verify closes the rate from the verify positions with a shift-subtract divider and
+       hands it to the code loop, whose integrator is loaded in the same cycle as the bin
+       falls to zero. The fractional position and the retune after the first verify dwell
+       are specified but not built (open).
+     - ``acq.handover_closed_rate``, ``dll.*`` (rate after each handover),
+       ``track.track_pullin_handover_late`` and ``_early``. Open: ``acq_stats.handover_3m08``
+       and ``handover_5m`` (xfail) against the model's 99 % bounds.
+   * - H2
+     - The slew went to the peak of the last dwell, a mid-dwell position, so the prompt could
+       start about 8 dB down.
+     - serious
+     - The final slew goes to the latest position carried forward by the residual drift to
+       the decision. The drift during the slew itself (under 0.11 half-chip) is left out.
+     - ``acq.handover_closed_rate`` and ``handover_0m5`` (delay left within 1 half-chip at
+       5 Mchip/s and 3 at 0.5 Mchip/s). Open: ``acq_stats.handover_0m5`` and ``handover_5m``
+       (xfail).
+   * - H3
+     - After a failed dwell inside A of B the window sits on a noise maximum and the peak moves
+       past its edge.
+     - serious
+     - Edge maxima give no position, positions come only from dwells that cross, and they
+       unwrap modulo the code period. The predicted centre and the window sized for
+       B - A + 1 dwells are specified but not built (open).
+     - ``acq.handover_failed_dwell``, ``handover_wrap``, ``handover_long_code``. Open:
+       ``acq_stats.handover_failed_dwell``, ``handover_wrap``, ``handover_long_code`` (xfail).
+   * - H4
+     - A fast pass loaded the code loop from an old search bin, and with A = 1 the drift
+       divided by a zero span.
+     - serious
+     - The code loop is loaded with the handed-over rate, which in a fast pass is the coasting
+       rate plus the residual. The residual is added only when the passing dwells span at least
+       N M samples.
+     - ``acq.handover_a1``, ``acq.handover_fast_coast``, ``dll.fast_reacq``,
+       ``dll_smoke.fast_reacq``, ``top_link.link_fast_reacq_long_track`` (coast within
+       0.03 chip/s of the stimulus after 200 ms of aided track at 500 Hz/s). Open:
+       ``acq_stats.handover_a1`` (xfail) and the 60 s track (too slow to simulate).
+   * - H5
+     - The coast rate left out the aiding term, and a smoother that kept running after the
+       signal was lost averaged noise until the dropout.
+     - serious
+     - The code generator coasts at the mean of the total applied rate, and carrier recovery
+       keeps an averaged Doppler word. Both update only while the supervisor's
+       ``locks_held`` is set, which clears at the first missed hold-in dwell or lock
+       evaluation.
+     - ``codegen.coast``, ``supervisor.locks_held``, the ``locks_held`` properties of
+       ``make formal``, the frozen-average check of every ``carrier_smoke`` test, and
+       ``top_link.link_fast_reacq_long_track``.
+   * - R29
+     - The double-precision model detected 0.80 per dwell at the design point, against 0.97
+       from the Gaussian estimate. With segments of about seven chips the partial correlations
+       of the signal raise every cell, so the floor and the threshold rise by 1.45 % while the
+       peak does not gain. Against the noise-only floor the same dwells detect 0.99.
+     - serious
+     - The estimate in the acquisition notes now raises the threshold by the floor rise and
+       draws the straddle per dwell (0.78 against the model's 0.80). N = 25,000 with 21 bins
+       gives 0.975 in the model. The reset values are not changed (open).
+     - The acq_stats model runs named in the acquisition notes. The engine has not run at the
+       new N.
+   * - R30
+     - At 48.3 dB-Hz with the prompt 1 dB down, true preliminary locks failed verification and
+       the sweep resumed past the signal (6 failures over seeds 31 to 38).
+     - serious
+     - A verify dump that misses the threshold but passes half of it is verified once more
+       with the loop running on. The false-lock check is unchanged. No failure over the same
+       seeds afterwards.
+     - ``carrier_smoke.sweep_13k_48_loss1``, ``sweep_13k_48_loss1_32``, ``_34`` and ``_37``
+       (second dump taken), and ``carrier_smoke.falselock_50k``.
+   * - R31
+     - After the signal is lost in CARRIER_TRACK, or in a fast sweep, the arm AGC climbs and
+       single updates of the proportional term moved the Doppler word by up to 115 kHz
+       (computed) and 145 kHz (measured).
+     - serious
+     - The Costas error is clamped to ±1024 before the loop filter, so one update moves the
+       Doppler word by at most 9.40 kHz with the pull-in gains and 3.60 kHz with the track
+       gains.
+     - None direct (open). ``top_link.link_fast_reacq_51dbhz`` (xfail) still sees swings of
+       more than 12 kHz in the fast sweep.
+   * - R32
+     - After a fade the half-symbol timing restarted, so the fast pass was slower than the full
+       sequence (15.30 against 14.09 ms at 60 dB-Hz).
+     - serious
+     - The timing NCO coasts at a held rate in a fast PN_VERIFY, and the settle results are
+       kept through a short coast.
+     - ``top_link.link_fast_reacq`` (9.50 against 14.09 ms), ``link_fast_reacq_full_doppler``.
+       Open: ``symsync_smoke.coast`` (xfail, the DTTL follows noise before the dropout) and
+       the fade runs of ``make release``.
+   * - R33
+     - At 48.7 dB-Hz the noncoherent timing loop wanders about 0.75 sample rms after it
+       settles, so ``symsync_smoke.chain_48dbhz_offset_375`` holds 1.3 to 1.8 samples off.
+     - minor
+     - None. A settle block can pass with 2.4 samples of offset, and removing that within
+       46 ms needs at least 19.5 Hz of loop bandwidth, which wanders at least 0.73 sample rms.
+       A narrower gear after settling moved the failure to another seed.
+     - ``symsync_smoke.chain_48dbhz_offset_375`` (xfail) and the other 48.7 dB-Hz chain runs.
+   * - R34
+     - After a level drop of more than 4.2 dB in track the carrier loop gain is low, and the
+       third-order loop is unstable for 10.6 ms after 6 dB.
+     - medium
+     - None. The specification states the recovery time from the AGC response (58 ms after
+       6 dB). The measured time is 87 ms (open).
+     - ``track.track_level_step_6db`` and ``top_link.link_antenna_switch`` (both xfail).
+   * - L1
+     - The front end misses hold at the fast corner by 5.3 ps after detailed routing, on short
+       paths inside the second halfband. Hold was repaired to zero on estimated parasitics.
+     - medium
+     - Hold is repaired with a 10 ps margin. The code loop closes with it. The front end has
+       not been laid out again (open).
+     - ``make pnr UNIT=frontend``, ``make pnr UNIT=dll``.
+   * - L2
+     - ``make synth`` timed the top with the segment-buffer macros as black boxes, because the
+       timing script did not read their Liberty file.
+     - minor
+     - The synthesis timing script and the flow read the macro.
+     - ``make synth`` (no missing-module warning).
+   * - L3
+     - The Verilator model of the 321,000-cell netlist did not finish compiling (the front end
+       took 8.5 GB and left 496 MB of C++), so the top-level tests have not run on the netlist.
+     - medium
+     - None yet (open). The Icarus reset check from unknown values runs.
+     - ``make netlist_test``.
+   * - C1
+     - The platform's own model of the segment-buffer macro ORs a write into the old word,
+       reads during a write and drives unknown data while not selected. The engine assumes an
+       overwriting write, no read in a write cycle and data held while not selected, which is
+       what the project's macro model does.
+     - minor
+     - The acquisition notes state the assumptions. The netlist checks use the project's macro
+       models.
+     - ``acq.*`` (bit-true cell checks with the project's model) and ``make netlist_test``.
+   * - C2
+     - A reduced acquisition engine holds only the first 16 x ``AcqCorrelators`` hypotheses of a
+       block, so no top-level test at a larger code delay can pass on a reduced netlist, and the
+       bench has no reduced model.
+     - minor
+     - The reduced size is for layout only, and the README says which size was laid out. The
+       netlist checks run on the full-size netlist.
+     - ``make pnr UNIT=acq PNR_PARAMS="AcqCorrelators 32"`` (layout only).
