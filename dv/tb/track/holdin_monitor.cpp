@@ -145,8 +145,8 @@ void HoldinMonitor::report_and_check(double until) const {
 namespace apd {
 
 bool handover_start(const Plusargs& args, double& rate_error, double& code_start) {
-  const CaseFile file(args.text("handover"));
-  if (!CHECK(file.ok(), "handover case file %s not found", args.text("handover").c_str())) {
+  const CaseFile file(args.text("handover_case"));
+  if (!CHECK(file.ok(), "handover case file %s not found", args.text("handover_case").c_str())) {
     return false;
   }
   const double sign = args.number("handover_sign", 1.0) < 0.0 ? -1.0 : 1.0;

@@ -77,7 +77,7 @@ class HoldinMonitor {
 namespace apd {
 
 // Rate and phase at the start of pull-in after the code-rate handover, from the case file named
-// by +handover, with the sign of the rate error from +handover_sign. The phase error is given the
+// by +handover_case, with the sign of the rate error from +handover_sign. The phase error is given the
 // sign that adds to the drift of the rate error.
 bool handover_start(const Plusargs& args, double& rate_error, double& code_start);
 

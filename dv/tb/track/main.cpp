@@ -693,7 +693,7 @@ int main(int argc, char **argv) {
   apd::Plusargs args(argc, argv);
   apd::Report &report = apd::Report::get();
   Scenario s = read_scenario(args);
-  if (args.has("handover") && !apd::handover_start(args, s.bin_error, s.code_start)) {
+  if (args.has("handover_case") && !apd::handover_start(args, s.bin_error, s.code_start)) {
     return report.finish();
   }
   const uint64_t seed = static_cast<uint64_t>(args.integer("seed", 1));
