@@ -433,6 +433,11 @@ int main(int argc, char** argv) {
   bool locks_held = false, held_before = false, reset_before = false;
   int32_t last_average = 0;
   uint64_t average_changes_unheld = 0;
+  // The first held update after a reset or a restart below PN_VERIFY has weight one, so the mean
+  // then equals the Doppler word of that update
+  bool average_primed = false;
+  uint64_t average_prime_errors = 0;
+  int32_t recent_words[4] = {0, 0, 0, 0};
   uint64_t pullin_hsyms = 0;
   uint64_t prompt_count = 0;
   uint64_t prompt_errors = 0;
@@ -754,6 +759,15 @@ int main(int argc, char** argv) {
       const int32_t doppler_average = static_cast<int32_t>(top->carrier_hostif_status[0]);
       // The mean takes an update two cycles after the Doppler load, with the locks of the cycle between
       if (doppler_average != last_average && !held_before && !in_reset && !reset_before) ++average_changes_unheld;
+      if (in_reset || state < kPnVerify) average_primed = false;
+      if (doppler_average != last_average && !average_primed && !in_reset && !reset_before) {
+        bool matches = false;
+        for (const int32_t word : recent_words) matches = matches || word == doppler_average;
+        if (!matches) ++average_prime_errors;
+        average_primed = true;
+      }
+      for (int index = 3; index > 0; --index) recent_words[index] = recent_words[index - 1];
+      recent_words[0] = static_cast<int32_t>(top->carrier_chain_doppler);
       last_average = doppler_average;
       reset_before = in_reset;
       held_before = locks_held;
@@ -1012,6 +1026,8 @@ int main(int argc, char** argv) {
                 static_cast<int32_t>(top->carrier_chain_doppler) * kDopplerLsb);
     CHECK(average_changes_unheld == 0, "averaged Doppler word frozen while the locks are not held (%llu changes)",
           static_cast<unsigned long long>(average_changes_unheld));
+    CHECK(average_prime_errors == 0, "first held update sets the averaged Doppler word to the Doppler word (%llu misses)",
+          static_cast<unsigned long long>(average_prime_errors));
   }
   // The saturation case holds the Doppler word at zero, so it checks only the flag latency, and an
   // open-loop fast pass that times out can pass without a preliminary lock
