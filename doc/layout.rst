@@ -82,25 +82,28 @@ pessimism, without the 50 ps uncertainty. Run time is the sum of the flow
 steps, and memory is the largest peak of any step. Run times vary with the load
 of the shared machine.
 
-========================= ========================== ======================
-Figure                    frontend                   dll
-========================= ========================== ======================
-Make target               ``make pnr UNIT=frontend`` ``make pnr UNIT=dll``
-Commit                    290784b                    620c1f7
-Cells after layout        22,354                     13,318
-Area                      2,859 um²                  1,649 um²
-Utilization               44.0 %                     44.0 %
-Setup WNS / TNS, WC       +740.7 / 0                 +275.2 / 0
-Hold WNS / TNS, WC        +30.5 / 0                  +38.7 / 0
-Setup WNS / TNS, BC       +1,466.0 / 0               +1,262.4 / 0
-Hold WNS / TNS, BC        -5.3 / -329.7 (miss)       +5.6 / 0
-Clock skew, WC / BC       22.7 / 14.2                20.9 / 12.8
-Router DRC violations     0                          0
-Global routing overflow   0                          0
-Run time                  82 min                     20 min
-Peak memory               6.8 GB                     4.6 GB
-Result                    hold miss at BC            every target met
-========================= ========================== ======================
+========================= ========================== ====================== ==========================
+Figure                    frontend                   dll                    codegen
+========================= ========================== ====================== ==========================
+Make target               ``make pnr UNIT=frontend`` ``make pnr UNIT=dll``  ``make pnr UNIT=codegen``
+Commit                    290784b                    620c1f7                759ecc1
+Cells after layout        22,354                     13,318                 8,248
+Area                      2,859 um²                  1,649 um²              1,012 um²
+Utilization               44.0 %                     44.0 %                 47.0 %
+Setup WNS / TNS, WC       +740.7 / 0                 +275.2 / 0             +460.1 / 0
+Hold WNS / TNS, WC        +30.5 / 0                  +38.7 / 0              +39.1 / 0
+Setup WNS / TNS, BC       +1,466.0 / 0               +1,262.4 / 0           +1,313.3 / 0
+Hold WNS / TNS, BC        -5.3 / -329.7 (miss)       +5.6 / 0               +6.0 / 0
+Clock skew, WC / BC       22.7 / 14.2                20.9 / 12.8            19.3 / 12.7
+Router DRC violations     0                          0                      0
+Global routing overflow   0                          0                      0
+Run time                  82 min                     20 min                 9 min
+Peak memory               6.8 GB                     4.6 GB                 3.3 GB
+Result                    hold miss at BC            every target met       every target met
+========================= ========================== ====================== ==========================
+
+The code loop and the code generator were laid out on RTL from before the handover load of the
+code loop and the coast mean of the code generator. Those changes have not been laid out.
 
 The front end meets setup with 740 ps to spare at WC, and every net is routed
 without a violation. It misses hold at BC by 5.3 ps. The worst paths are short
@@ -144,11 +147,11 @@ of reach for the same reason.
 What was not run
 ----------------
 
-- The second front-end attempt with the hold margin, and the layouts of the
-  code generator (second attempt), supervisor with host interface, symbol synchronizer, carrier recovery and the 32-correlator
-  acquisition engine, were started one after another with the flow files of
-  commit 620c1f7 but had not finished when this note was written. Their
-  figures are not in the table, and none of them counts as closed.
+- The layout of the supervisor with host interface was stopped in detailed
+  routing after 49 minutes (peak 10.4 GB) to leave the machine to a CI run. The
+  second front-end attempt with the hold margin, and the layouts of the symbol
+  synchronizer, carrier recovery and the 32-correlator acquisition engine, have
+  not run. None of them counts as closed.
 - The whole design with the units as hard macros (the flow's hierarchical
   block support) was not attempted, because not every unit has closed.
 - No KLayout DRC or LVS was run. The figures above are those of the router

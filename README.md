@@ -31,10 +31,11 @@ recovery, symbol synchronizer, supervisor with fast reacquisition and telemetry,
 interface. Fast reacquisition is built but resets off (`SUP_REACQ`). The figures below say which
 make target measured each one, and the known issues at the end give every target that is missed
 or not yet measured, with its reason. The release does not yet meet every release criterion of
-the requirements. The acquisition design point reaches DATA_VALID in some release runs only, the
-symbol-error limit is missed at 5 Mchip/s, parts of the code-rate handover are not built,
-layout has closed for the code loop and the code generator only, and after a half-symbol slip the symbol synchronizer
-can deliver wrong symbols for up to 1.25 ambiguity blocks before it leaves DATA_VALID.
+the requirements. The acquisition design point has not been shown to reach DATA_VALID in every
+release run, the symbol-error limit is missed at 5 Mchip/s, parts of the code-rate handover are
+not built, layout has closed for the code loop and the code generator only, and after a
+half-symbol slip the symbol synchronizer can deliver wrong symbols for up to 1.25 ambiguity
+blocks before it leaves DATA_VALID.
 
 ## Features
 
@@ -149,10 +150,10 @@ Synthesis figures are before placement, with ideal clocks and no wire delay.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Tests | 230 in 15 testbenches pass, and 19 listed known issues run (integration run before landing) | `make test` |
-| CI time | see the CI paragraph under Use | `.ci/run` |
+| Tests | 232 in 15 testbenches pass, and 19 listed known issues run; 8,299 s of test processor time | `make test` |
+| CI time | 38 min 47 s for the whole `.ci/run` of commit 7ff9ead in a clean clone with an empty HOME, on 8 cores shared with a layout run for its first 24 minutes and with release runs for its first 9; mutants 100 s. From 8,299 s of test processor time and about 3,500 s for builds, coverage and mutants, about 25 to 30 minutes on 8 free cores and 100 minutes on 2 | `.ci/run` |
 | Line and branch coverage of rtl/, 116 tests | lines 4,863 of 4,903 (99.2 %), branches 1,253 of 1,299 (96.5 %), lowest unit carrier at 96.7 % and 91.1 %; 72 of 72 cover points hit; 9 exclusions with reasons | `make coverage` |
-| Mutants | 40 rows: 38 killed, m03 and m33 waived with their reasons; m39, m40 and m42 are killed by checks added in this release (a bound assertion each for m39 and m42, and the first held update of the Doppler mean in the carrier bench for m40) | `make mutants` |
+| Mutants | 40 rows: 38 killed, m03 and m33 waived with their reasons, 100 s on 8 jobs; m39, m40 and m42 are killed by checks added in this release (a bound assertion each for m39 and m42, and the first held update of the Doppler mean in the carrier bench for m40) | `make mutants` |
 | False alarms per dwell, noise only, from the first dwell after each enable | 0.310 (95 % interval 0.288 to 0.333) at a programmed 0.30 over 1,600 dwells, 0.101 (0.094 to 0.109) at 0.10 over 6,000 dwells (limits ±20 %), commit 97955d3; `false_alarm_30` gave 0.3100 again with the rebuilt code line and segment buffer | `make release` (`acq_stats.false_alarm_30`, `false_alarm_10`) |
 | False alarms per dwell at N = 15,000, double-precision model, noise only, 2,598 dwells | 0.102 (0.091 to 0.115) at 0.10, 0.035 (0.029 to 0.043) at 0.03, 0.010 (0.007 to 0.015) at 0.01; the engine run `false_alarm_design_point` has not run | model runs of `acq_stats` (doc/acq.rst) |
 | Detection per dwell at 48.3 dB-Hz, M = 50 near the frozen offset, 60 kHz, half a bin of code Doppler | engine 0.469 over 64 dwells, model 0.446 over 1,000, commit 97955d3; decisions differ in 2 of 64 paired dwells, and in 3 of 50 in the first share of the 300-dwell run, so the difference is bounded only to 9.5 points (target 5, known issue) | `make release` (`acq_stats.detect_paired`, `detect_paired_share_1`) |
@@ -166,7 +167,7 @@ Synthesis figures are before placement, with ideal clocks and no wire delay.
 | Rectangular-chip energy outside the ±10.417 MHz complex band of 20.833 MS/s | 3.10 % (0.137 dB) at 3.08 Mchip/s, 5.00 % (0.223 dB) at 5 Mchip/s, so even an ideal receiver after the decimation loses that much | computed from the sinc² chip spectrum, no make target |
 | Code pull-in from the handover at 48.3 dB-Hz, 13 kHz, 6 chip/s and a quarter chip off | with the wide start the worst 30 ms window loses 1.09 and 1.44 dB of prompt, without it 2.90 and 3.02 dB, so the wide start stays | track bench runs in doc/dll.rst; `make test` (`track.track_pullin_handover_late`, `_early`) |
 | Pull-in at 48.3 dB-Hz from CODE_PULLIN, ±3 chip/s and a quarter chip after the handover, 500 Hz/s, hold-in modelled on the prompt | CARRIER_TRACK reached with no hold-in miss at 2, 13, 40 and 60 kHz, both signs; three cases exceed the bench's 0.2 chip code-error limit in one 10 ms block (known issue) | `make test` (`track.track_handover_*`) |
-| Acquisition design point, 48.3 dB-Hz, 500 Hz/s, reset values, only `CTRL.ENABLE` written | the eight runs at ±2, ±13, ±40 and ±60 kHz and the earlier 2, 13 (two seeds) and 40 kHz runs were started on commit 82a8b6a and had not finished when this README was written (known issue); at commit 97955d3 the 13 kHz run reached DATA_VALID at 488.3 ms with 981 errors in 4,001 symbols (983 allowed), and on the verification branch of this release `top_design_point_plus13khz` reached PN_VERIFY at 69.8 ms, CODE_PULLIN 277.2, CARRIER_TRACK 502.4 and DATA_VALID 526.5 ms with 897 errors in 4,001 symbols (983 allowed), before the code-rate handover was merged | `make release` (`top.top_design_point_*`) |
+| Acquisition design point, 48.3 dB-Hz, 500 Hz/s, reset values, only `CTRL.ENABLE` written | the eight runs at ±2, ±13, ±40 and ±60 kHz and the earlier 2, 13 (two seeds) and 40 kHz runs were started on commit 82a8b6a and stopped unfinished, after 70 to 330 ms of signal, to leave the machine to the CI run (known issue); at commit 97955d3 the 13 kHz run reached DATA_VALID at 488.3 ms with 981 errors in 4,001 symbols (983 allowed), and on the verification branch of this release `top_design_point_plus13khz` reached PN_VERIFY at 69.8 ms, CODE_PULLIN 277.2, CARRIER_TRACK 502.4 and DATA_VALID 526.5 ms with 897 errors in 4,001 symbols (983 allowed), before the code-rate handover was merged | `make release` (`top.top_design_point_*`) |
 | Hold-in energy over the floor trained on the same signal, N = 1,500, 48.3 dB-Hz | noise 0.970 (model 0.969), code error 0, 0.1 and 0.2 chip: 1.012, 1.022 and 1.016 (model 1.025, 1.019, 1.007); at N = 15,000 noise 0.971 and signal 1.026, commit 97955d3 | `make release` (`acq_stats.holdin_noise`, `holdin_signal_*`, `holdin_*_design_point`) |
 | Chain at 60 dB-Hz, 2.5 kHz Doppler, 216 ksym/s, 3.08 Mchip/s, strong-signal settings | DATA_VALID after 16.1 ms | `make test` (`top.top_chain_60dbhz`) |
 | Chain at 70 dB-Hz | DATA_VALID after 19.6 ms, 2,041 symbols with no error | `make test` (`top.top_chain_70dbhz_no_errors`) |
@@ -206,7 +207,8 @@ those units, and the units changed since have not been laid out again.
 | Code loop (`dll`) | 620c1f7, before the handover load | 13,318 cells, 1,649 µm², 44.0 % | +275.2 / +1,262.4 | +38.7 / +5.6 | 0 | met | `make pnr UNIT=dll` |
 | Code generator (`codegen`) | 759ecc1, before the coast mean | 8,248 cells, 1,012 µm², 47.0 % | +460.1 / +1,313.3 | +39.1 / +6.0 | 0 | met | `make pnr UNIT=codegen` |
 | Front end (`frontend`) | 290784b | 22,354 cells, 2,859 µm², 44.0 % | +740.7 / +1,466.0 | +30.5 / -5.3 (TNS -329.7) | 0 | hold missed at BC | `make pnr UNIT=frontend` |
-| Supervisor, telemetry and host interface (`suphost`), symbol synchronizer, carrier recovery, acquisition engine at 32 correlators, front end with the 10 ps hold margin | | | | | | not finished | `make pnr` |
+| Supervisor, telemetry and host interface (`suphost`) | 759ecc1 | | | | | stopped in detailed routing after 49 min (peak 10.4 GB) to leave the machine to the CI run | `make pnr UNIT=suphost` |
+| Symbol synchronizer, carrier recovery, acquisition engine at 32 correlators, front end with the 10 ps hold margin | | | | | | not run | `make pnr` |
 
 ## Known issues
 
@@ -233,8 +235,9 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
 - `track.track_sweep_reversal_48` (xfail) passed before this release. With the Costas error
   clamp the pull-in path changed, and seed 8 now holds 0.234 chip of code error in one 10 ms
   block against 0.2. Seed 9 passes with and without the clamp.
-- The acquisition design point (48.3 dB-Hz, reset values, only `CTRL.ENABLE` written) does not
-  reach DATA_VALID in every release run (Measured results). The hold-in margin is small (next
+- The acquisition design point (48.3 dB-Hz, reset values, only `CTRL.ENABLE` written) has not
+  been run to the end with this release's RTL. The eight runs across ±60 kHz were stopped
+  unfinished, and at commit 97955d3 only one of three runs reached DATA_VALID. The hold-in margin is small (next
   item), and a detection in a neighbouring bin still relies on the wide start of the code loop.
 - The hold-in margin at the design point is small. The floor is trained with the signal
   present, which raises it by about 1.5 %, so a perfect prompt gives 1.026 F against the
