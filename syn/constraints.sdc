@@ -21,10 +21,18 @@ set timed_inputs [all_inputs -no_clocks]
 foreach port $async_inputs {
   set timed_inputs [lsearch -inline -all -not -exact $timed_inputs $port]
 }
-set_input_delay -max [expr {$clk_period * 0.30}] -clock clk $timed_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock clk $timed_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock clk [all_outputs]
+set port_max_delay [expr {$clk_period * 0.30}]
+set_input_delay -max $port_max_delay -clock clk $timed_inputs
+set_output_delay -max $port_max_delay -clock clk [all_outputs]
+
+# The minimum delays must add up across a unit boundary. Every output holds its old value
+# for port_hold_time after the edge, and every input is assumed to change no earlier than
+# that, so the driver and the receiver check the two halves of one hold path. 30 ps lies
+# below the fastest clock-to-output of an ASAP7 flop at the BC corner (33.8 ps for a
+# DFFHQNx1 at its lightest load).
+set port_hold_time 30
+set_input_delay -min $port_hold_time -clock clk $timed_inputs
+set_output_delay -min [expr {-$port_hold_time}] -clock clk [all_outputs]
 
 # The tick input is asynchronous and enters through a two-flop synchronizer, and rst_n of
 # the whole design only reaches the reset synchronizers.
