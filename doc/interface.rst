@@ -98,6 +98,20 @@ low for at least two ``clk`` cycles each. Its rising edge takes effect three cyc
 reaches the pin. The other inputs are sampled on the rising edge of ``clk``, and the outputs
 change only after it.
 
+The port timing of ``apd_top`` at 333.33 MHz is given in the next table, relative to the rising
+edge of ``clk`` at the pin. The same budget applies at every unit boundary inside the block, so
+the hold margins of the two sides add up. ``tick`` and ``rst_n`` are not timed.
+
+====================================== ==============================================
+Port timing at ``apd_top``             Value
+====================================== ==============================================
+Input valid after the edge             at most 900 ps (input delay, maximum)
+Input held after the edge              at least 30 ps (input delay, minimum)
+Output valid before the next edge      at least 900 ps (output delay, maximum)
+Output held after the edge             at least 30 ps (output delay, minimum -30 ps)
+Clock uncertainty, setup and hold      50 ps
+====================================== ==============================================
+
 Resets
 ------
 

@@ -59,9 +59,20 @@ Constraints
 -----------
 
 Every port except the clock has a maximum delay of 900 ps (30 % of the
-period) and a minimum delay of 150 ps, for inputs and outputs alike, and the
-clock uncertainty is 50 ps. At a unit boundary the neighbours are flops on the
-same clock, so these delays are a budget for the wiring between units.
+period), for inputs and outputs alike, and the clock uncertainty is 50 ps for
+setup and hold. At a unit boundary the neighbours are flops on the same clock,
+so these delays are a budget for the wiring between units.
+
+The minimum delays split one hold path between the two units that it joins.
+Every input has a minimum delay of 30 ps, so a unit must meet hold when its
+inputs change 30 ps after the edge. Every output has a minimum delay of
+-30 ps, so a unit must hold its outputs until 30 ps (plus the uncertainty)
+after the edge. A path that crosses a boundary is then checked in full, half
+in each unit, with no margin assumed for the wiring. 30 ps lies below the
+fastest clock-to-output of an ASAP7 flop at BC (33.8 ps for ``DFFHQNx1`` at
+its lightest load). The same figures are the port timing of ``apd_top``
+(doc/interface.rst, Clocking). This relies on the top-level clock tree
+delivering the edge to every unit within the clock uncertainty.
 
 Two exceptions exist, each with a reason:
 
