@@ -504,7 +504,11 @@ last block the bin advances. The bin offset of bin n is::
     offset(n) = 0, +step, -step, +2 step, -2 step, ...   (n = 0, 1, 2, 3, 4, ...)
 
 with ``step`` = ``bin_step``, so the sign of ``bin_step`` chooses which side is
-searched first. After the last block of the last bin the engine pulses
+searched first. The offset of a new bin n > 0 is formed from n and the
+``bin_step`` of the cycle in which the bin advances (the decision, or the entry
+of a resumed search), saturated to 36 bits. It reaches ``acq_codegen_bin``
+three cycles after the bin index, and no dwell starts before then. Bin 0 takes
+offset 0 at once. After the last block of the last bin the engine pulses
 ``acq_supervisor_search_wrap``, counts the restart in ``wrap_count`` and starts
 again at bin 0. A detection pulses ``acq_supervisor_detect``, stores the peak
 hypothesis as the verify centre, and holds the engine until the supervisor

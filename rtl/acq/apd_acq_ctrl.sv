@@ -126,6 +126,8 @@ module apd_acq_ctrl
   dwell_result_t                     result_q;  // valid and dwell id are checked before the capture
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [    CellWidth-1:0] threshold_q;
+  logic                              arm_open;
+  logic                              bin_busy;
 
   // SLEW IN FLIGHT
   // A slew accepted in the cycle of a state change still runs in the code generator, so its
@@ -201,7 +203,8 @@ module apd_acq_ctrl
     end
   end
 
-  assign dwell_start = (ctrl_q == CtrlArm) && line_full && !slew_flight_q && segment_ctrl_start;
+  assign arm_open = (ctrl_q == CtrlArm) && line_full && !bin_busy;
+  assign dwell_start = arm_open && !slew_flight_q && segment_ctrl_start;
 
   // SEGMENT OFFER
   always_comb begin
@@ -210,7 +213,7 @@ module apd_acq_ctrl
     ctrl_segment_offer.input_shift      = hostif_acq_cfg.input_shift;
     ctrl_segment_offer.tag.energy_shift = hostif_acq_cfg.energy_shift;
     ctrl_segment_offer.tag.verify       = (mode == ModeVerify);
-    if ((ctrl_q == CtrlArm) && line_full) begin
+    if (arm_open) begin
       ctrl_segment_offer.tag.active   = 1'b1;
       ctrl_segment_offer.tag.load     = 1'b1;
       ctrl_segment_offer.tag.last     = (cfg_dwell_len == DwellLenWidth'(1));
@@ -384,13 +387,13 @@ module apd_acq_ctrl
   logic        [     BlockWidth-1:0] cfg_blocks;
   logic        [   RateBinWidth-1:0] bin_q;
   logic        [     BlockWidth-1:0] block_q;
-  logic signed [CodeOffsetWidth-1:0] bin_magnitude_q;
   logic signed [CodeOffsetWidth-1:0] bin_offset_q;
-  logic signed [CodeOffsetWidth-1:0] bin_magnitude_next;
   logic                              bin_reset;
   logic                              position_advance;
   logic                              block_wrap;
   logic                              bin_wrap;
+  logic                              bin_restart;
+  logic                              bin_change;
 
   assign cfg_bin_count = (hostif_acq_cfg.bin_count == '0) ? RateBinWidth'(1)
       : hostif_acq_cfg.bin_count;
@@ -398,41 +401,93 @@ module apd_acq_ctrl
       : hostif_acq_cfg.code_blocks;
   assign block_wrap = (block_q >= cfg_blocks - 1'b1);
   assign bin_wrap = block_wrap && (bin_q >= cfg_bin_count - 1'b1);
+  assign bin_restart = bin_reset || (position_advance && bin_wrap);
+  assign bin_change = position_advance && block_wrap && !bin_wrap;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_q   <= '0;
+      block_q <= '0;
+    end else if (bin_restart) begin
+      bin_q   <= '0;
+      block_q <= '0;
+    end else if (bin_change) begin
+      bin_q   <= bin_q + 1'b1;
+      block_q <= '0;
+    end else if (position_advance) begin
+      block_q <= block_q + 1'b1;
+    end
+  end
+
+  // BIN OFFSET
+  // Bin n runs at +k or -k times bin_step (k = ceil(n / 2), plus for odd n), with the step taken
+  // in the cycle of the bin change. The product is formed by radix-4 shift and add, most
+  // significant digit first, and written three cycles later. No dwell starts before that.
+  localparam int unsigned BinDigits = RateBinWidth / 2;
+  localparam int unsigned BinDigitWidth = $clog2(BinDigits + 1);
+  localparam int unsigned BinProductWidth = CodeOffsetWidth + RateBinWidth;
+
+  logic        [  BinDigitWidth-1:0] bin_digits_q;  // digits still to add
+  logic        [   RateBinWidth-1:0] bin_factor_q;
+  logic signed [BinProductWidth-1:0] bin_operand_q;
+  logic signed [BinProductWidth-1:0] bin_triple_q;
+  logic signed [BinProductWidth-1:0] bin_product_q;
+  logic signed [BinProductWidth-1:0] bin_multiple;
+  logic signed [BinProductWidth-1:0] bin_sum;
+  logic        [     RateBinWidth:0] bin_sum_top;
+  logic signed [CodeOffsetWidth-1:0] bin_offset_next;
+  logic signed [BinProductWidth-1:0] cfg_bin_step;
+
+  assign bin_busy = (bin_digits_q != '0);
+  assign cfg_bin_step = BinProductWidth'($signed(hostif_acq_cfg.bin_step));
+
+  // The first digit is at most 1 (n <= 62), so it never needs the triple formed in that cycle
   always_comb begin
-    logic signed [CodeOffsetWidth:0] total;
-    total = (CodeOffsetWidth + 1)'(bin_magnitude_q) +
-        (CodeOffsetWidth + 1)'($signed(hostif_acq_cfg.bin_step));
-    if (total[CodeOffsetWidth] != total[CodeOffsetWidth-1]) begin
-      bin_magnitude_next = total[CodeOffsetWidth] ? {1'b1, {(CodeOffsetWidth - 1) {1'b0}}}
+    unique case (bin_factor_q[RateBinWidth-1-:2])
+      2'd0:    bin_multiple = '0;
+      2'd1:    bin_multiple = bin_operand_q;
+      2'd2:    bin_multiple = bin_operand_q <<< 1;
+      default: bin_multiple = bin_triple_q;
+    endcase
+    bin_sum = (bin_product_q <<< 2) + bin_multiple;
+    bin_sum_top = bin_sum[BinProductWidth-1:CodeOffsetWidth-1];
+    if ((bin_sum_top != '0) && (bin_sum_top != '1)) begin
+      bin_offset_next = bin_sum[BinProductWidth-1] ? {1'b1, {(CodeOffsetWidth - 1) {1'b0}}}
           : {1'b0, {(CodeOffsetWidth - 1) {1'b1}}};
     end else begin
-      bin_magnitude_next = total[CodeOffsetWidth-1:0];
+      bin_offset_next = bin_sum[CodeOffsetWidth-1:0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bin_q           <= '0;
-      block_q         <= '0;
-      bin_magnitude_q <= '0;
-      bin_offset_q    <= '0;
-    end else if (bin_reset || (position_advance && bin_wrap)) begin
-      bin_q           <= '0;
-      block_q         <= '0;
-      bin_magnitude_q <= '0;
-      bin_offset_q    <= '0;
-    end else if (position_advance && block_wrap) begin
-      bin_q   <= bin_q + 1'b1;
-      block_q <= '0;
-      if (!bin_q[0]) begin
-        bin_magnitude_q <= bin_magnitude_next;
-        bin_offset_q    <= bin_magnitude_next;
-      end else begin
-        bin_offset_q <= -bin_magnitude_q;
+      bin_digits_q  <= '0;
+      bin_factor_q  <= '0;
+      bin_operand_q <= '0;
+      bin_triple_q  <= '0;
+      bin_product_q <= '0;
+      bin_offset_q  <= '0;
+    end else if (bin_restart) begin
+      bin_digits_q <= '0;
+      bin_offset_q <= '0;
+    end else if (bin_change) begin
+      bin_digits_q  <= BinDigitWidth'(BinDigits);
+      bin_factor_q  <= (bin_q >> 1) + 1'b1;
+      bin_operand_q <= bin_q[0] ? -cfg_bin_step : cfg_bin_step;
+      bin_product_q <= '0;
+    end else if (restart && (mode != ModeSearch)) begin
+      // Outside a search the offset only ever changes to zero, so a leave drops the new one
+      bin_digits_q <= '0;
+    end else if (bin_busy) begin
+      bin_digits_q  <= bin_digits_q - 1'b1;
+      bin_factor_q  <= bin_factor_q << 2;
+      bin_product_q <= bin_sum;
+      if (bin_digits_q == BinDigitWidth'(BinDigits)) begin
+        bin_triple_q <= bin_operand_q + (bin_operand_q <<< 1);
       end
-    end else if (position_advance) begin
-      block_q <= block_q + 1'b1;
+      if (bin_digits_q == BinDigitWidth'(1)) begin
+        bin_offset_q <= bin_offset_next;
+      end
     end
   end
 
