@@ -717,10 +717,14 @@ module apd_acq_ctrl
   end
 
   // TRAINING REQUEST
+  // A changed setting is held as a request from the dwell start that sees it, because an
+  // abandoned dwell has already latched the new value and the next start would not see it again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       training_pending_q <= 1'b1;
     end else if (supervisor_acq_ctrl.state == RxIdle) begin
+      training_pending_q <= 1'b1;
+    end else if (dwell_start && cfg_changed) begin
       training_pending_q <= 1'b1;
     end else if (!restart && (ctrl_q == CtrlDecide) && training_q) begin
       training_pending_q <= 1'b0;
