@@ -81,7 +81,11 @@ class AcqModel {
   void start_dwell(bool training, bool verify, int centre, int first_segment);
   void accumulate(int segment, bool first);
   bool dwell_open() const { return dwell_open_; }
+  bool dwell_training() const { return pending_.training; }
   uint32_t dwell_segments() const { return dwell_segments_; }
+
+  // The supervisor left the state in mid-dwell: no decision, and the floor is kept
+  void abandon_dwell() { dwell_open_ = false; }
   uint64_t cell(int hypothesis) const { return cells_[hypothesis]; }
   uint64_t floor() const { return floor_; }
   const DwellResult &last_result() const { return result_; }

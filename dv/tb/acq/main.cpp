@@ -201,21 +201,32 @@ int main(int argc, char **argv) {
                 (long long)signal_rate_offset, amplitude, noise_sigma);
   }
 
-  // Setting changes at dwell decisions, "change<n> DWELLS FIELD VALUE"
+  // Setting changes, "change<n> WHEN FIELD VALUE [DELAY]". WHEN is a count of dwell decisions or
+  // pn_loss, and a change with a DELAY in cycles after that moment must land in mid-dwell.
   struct Change {
-    uint64_t dwells;
+    uint64_t dwells = 0;
+    bool at_pn_loss = false;
     std::string field;
-    uint64_t value;
+    int64_t value = 0;
+    uint64_t delay = 0;
   };
   std::vector<Change> changes;
   for (int n = 1; cases.has("change" + std::to_string(n)); ++n) {
     std::istringstream fields(cases.text("change" + std::to_string(n)));
     Change change;
-    std::string value;
-    fields >> change.dwells >> change.field >> value;
-    change.value = static_cast<uint64_t>(CaseFile::parse_integer(value));
+    std::string when, value, delay;
+    fields >> when >> change.field >> value >> delay;
+    change.at_pn_loss = when == "pn_loss";
+    if (!change.at_pn_loss) change.dwells = static_cast<uint64_t>(CaseFile::parse_integer(when));
+    change.value = CaseFile::parse_integer(value);
+    if (!delay.empty()) change.delay = static_cast<uint64_t>(CaseFile::parse_integer(delay));
     changes.push_back(change);
   }
+  // A fast verify returns to PN_SEARCH this many cycles after its entry, abandoning the dwell in progress
+  const uint64_t fast_verify_timeout = cases.unsigned_integer("fast_verify_timeout", 0);
+  const int64_t expect_abandoned_training = cases.integer("expect_abandoned_training_dwells", -1);
+  // Training dwells right after an abandoned dwell whose peak lies above the threshold
+  const int64_t expect_suppressed = cases.integer("expect_suppressed_detections", -1);
   RandomSource random(seed);
 
   std::printf("case %s seed %llu cycles %llu M %u N %u shift %u/%u mult %u code delay %lld amplitude %.1f "
@@ -362,8 +373,8 @@ int main(int argc, char **argv) {
 
   // Hold-in model
   const uint32_t length = config.seg_len < 32 ? 32 : (config.seg_len > 64 ? 64 : config.seg_len);
-  const uint32_t piece_length = length <= 48 ? length : length >> 1;
-  const uint32_t dwell_pieces = (config.dwell_len ? config.dwell_len : 1) * (length <= 48 ? 1 : 2);
+  uint32_t piece_length = length <= 48 ? length : length >> 1;
+  uint32_t dwell_pieces = (config.dwell_len ? config.dwell_len : 1) * (length <= 48 ? 1 : 2);
   uint64_t holdin_floor = 0;
   int32_t piece_i = 0, piece_q = 0;
   uint32_t piece_fill = 0, pieces_done = 0, misses = 0;
@@ -375,6 +386,44 @@ int main(int argc, char **argv) {
     if (bin == 0) return 0;
     const int64_t magnitude = (bin + 1) / 2;
     return (bin % 2 ? 1 : -1) * magnitude * config.bin_step;
+  };
+  // Setting changes, applied at once or after their delay
+  std::vector<std::pair<uint64_t, Change>> scheduled_changes;
+  uint64_t mid_dwell_changes = 0, applied_changes = 0;
+  auto apply_change = [&](const Change &change, uint64_t cycle) {
+    const uint32_t value = static_cast<uint32_t>(change.value);
+    if (change.field == "seg_len") {
+      config.seg_len = value;
+      bench->cfg_seg_len = value;
+    } else if (change.field == "dwell_len") {
+      config.dwell_len = value;
+      bench->cfg_dwell_len = value;
+    } else if (change.field == "energy_shift") {
+      config.energy_shift = value;
+      bench->cfg_energy_shift = value;
+    } else if (change.field == "input_shift") {
+      config.input_shift = value;
+      bench->cfg_input_shift = value;
+    } else if (change.field == "thresh_mult") {
+      config.thresh_mult = value;
+      bench->cfg_thresh_mult = value;
+    } else if (change.field == "floor_shift") {
+      config.floor_shift = value;
+      bench->cfg_floor_shift = value;
+    } else if (change.field == "bin_step") {
+      config.bin_step = change.value;
+      bench->cfg_bin_step = static_cast<uint64_t>(change.value) & unsigned_max(36);
+    } else {
+      finish_fail("unknown setting %s in a change line", change.field.c_str());
+    }
+    model.set_config(config);
+    ++applied_changes;
+    std::printf("cycle %llu after dwell %llu: %s = %lld\n", (unsigned long long)cycle,
+                (unsigned long long)decided_dwells, change.field.c_str(), (long long)change.value);
+  };
+  auto schedule_change = [&](const Change &change, uint64_t cycle) {
+    if (change.delay == 0) apply_change(change, cycle);
+    else scheduled_changes.push_back({cycle + change.delay, change});
   };
   auto config_key = [&]() {
     const uint64_t seg_len = std::min<uint32_t>(std::max<uint32_t>(config.seg_len, 32), 64);
@@ -507,6 +556,25 @@ int main(int argc, char **argv) {
     return error;
   };
 
+  // A state change in mid-dwell abandons the dwell. The test places it where the segment in replay has
+  // already written its first pass, so every later write of that segment is one the model expects.
+  uint64_t timeout_at = UINT64_MAX, abandoned_training = 0, suppressed_detections = 0;
+  bool after_abandon = false;
+  auto leave_state = [&](uint64_t cycle) {
+    if (!model.dwell_open()) return;
+    board.check(last_used_segment == model.segments() - 1,
+                "cycle %llu dwell abandoned before segment %d reached its first write", (unsigned long long)cycle,
+                model.segments() - 1);
+    std::printf("cycle %llu %s dwell abandoned after %u of %u segments%s\n", (unsigned long long)cycle,
+                state == kPnVerify ? "verify" : "search", model.dwell_segments(), config.dwell_len,
+                model.dwell_training() ? ", a training dwell" : "");
+    if (model.dwell_training()) ++abandoned_training;
+    model.abandon_dwell();
+    after_abandon = true;
+  };
+  int64_t bin_before_cycle = 0;
+  bool pn_loss_seen = false;
+
   for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
     current_cycle = cycle;
 
@@ -554,9 +622,32 @@ int main(int argc, char **argv) {
       state_change_at = cycle + 100;
     }
 
+    // SETTING CHANGES IN MID-DWELL
+    for (auto it = scheduled_changes.begin(); it != scheduled_changes.end();) {
+      if (it->first != cycle) {
+        ++it;
+        continue;
+      }
+      board.check(model.dwell_open() && (state == kPnSearch || state == kPnVerify),
+                  "cycle %llu change of %s falls outside a dwell", (unsigned long long)cycle, it->second.field.c_str());
+      std::printf("cycle %llu in mid-dwell, %u segments in, bin %u: ", (unsigned long long)cycle,
+                  model.dwell_segments(), search_bin);
+      apply_change(it->second, cycle);
+      ++mid_dwell_changes;
+      it = scheduled_changes.erase(it);
+    }
+
+    // FAST VERIFY TIMEOUT
+    if (cycle == timeout_at && state == kPnVerify && fast_mode && state_change_at == UINT64_MAX) {
+      next_state = kPnSearch;
+      state_change_at = cycle;
+      std::printf("cycle %llu fast verify timeout\n", (unsigned long long)cycle);
+    }
+
     // SUPERVISOR
     entry = false;
     if (cycle == state_change_at) {
+      leave_state(cycle);
       state = next_state;
       entry = true;
       entry_cycle = cycle;
@@ -577,6 +668,7 @@ int main(int argc, char **argv) {
           frame_clear();
         }
         if (config.verify_a > 0) recentre_check();
+        if (fast_mode && fast_verify_timeout) timeout_at = cycle + fast_verify_timeout;
       }
       if (state == kPnSearch) {
         // A failed verify resumes at the next position, taking back the net delay of its recentres
@@ -593,6 +685,9 @@ int main(int argc, char **argv) {
         recentre_offset = 0;
       }
       if (state == kCodePullin) {
+        const uint32_t held_length = std::min<uint32_t>(std::max<uint32_t>(config.seg_len, 32), 64);
+        piece_length = held_length <= 48 ? held_length : held_length >> 1;
+        dwell_pieces = (config.dwell_len ? config.dwell_len : 1) * (held_length <= 48 ? 1 : 2);
         expected_lock = true;
         misses = 0;
         piece_i = piece_q = 0;
@@ -603,6 +698,7 @@ int main(int argc, char **argv) {
       }
     }
     if (cycle == abort_at) {
+      leave_state(cycle);
       state = kIdle;
       entry = true;
       entry_cycle = cycle;
@@ -793,6 +889,13 @@ int main(int argc, char **argv) {
     if (busy_before && !replica.busy()) last_slew_end = cycle;
     busy_before = replica.busy();
 
+    // BIN HELD THROUGH A DWELL
+    const int64_t bin_now = signed_bits_of(bench->rate_bin, 0, 36);
+    if (model.dwell_open() && (state == kPnSearch || state == kPnVerify))
+      board.check(bin_now == bin_before_cycle, "cycle %llu bin offset moved from %lld to %lld in mid-dwell",
+                  (unsigned long long)cycle, (long long)bin_before_cycle, (long long)bin_now);
+    bin_before_cycle = bin_now;
+
     // REGISTER FILE ACCESSES
     for (const RamAccess &access : accesses) {
       if (access.read) reads_seen.insert({access.instance * 256 + access.read_row, access.cycle});
@@ -825,10 +928,11 @@ int main(int argc, char **argv) {
           if (!board.check(!model.dwell_open(), "segment %d starts a dwell while %u of %u segments are done",
                            segment, model.dwell_segments(), config.dwell_len))
             continue;
+          // A changed setting raises a request that stays until a training dwell completes
           const uint64_t key = config_key();
-          const bool training = training_pending || key != prior_dwell_key;
+          if (key != prior_dwell_key) training_pending = true;
           prior_dwell_key = key;
-          model.start_dwell(training, state == kPnVerify, verify_centre, segment);
+          model.start_dwell(training_pending, state == kPnVerify, verify_centre, segment);
 
           // The first segment begins after the decision, slew end or state entry
           uint64_t after = entry_cycle;
@@ -859,6 +963,14 @@ int main(int argc, char **argv) {
           if (model.last_result().training) {
             training_pending = false;
             ++training_dwells;
+          }
+          if (after_abandon) {
+            const DwellResult &r = model.last_result();
+            if (r.training && r.peak_energy > r.threshold) ++suppressed_detections;
+            std::printf("first dwell after the abandoned one: %s, peak %llu threshold %llu\n",
+                        r.training ? "training" : "not training", (unsigned long long)r.peak_energy,
+                        (unsigned long long)r.threshold);
+            after_abandon = false;
           }
         }
       }
@@ -982,34 +1094,8 @@ int main(int argc, char **argv) {
         pending_status_check = 4;
       }
       ++decided_dwells;
-      for (const Change &change : changes) {
-        if (change.dwells != decided_dwells) continue;
-        const uint32_t value = static_cast<uint32_t>(change.value);
-        if (change.field == "seg_len") {
-          config.seg_len = value;
-          bench->cfg_seg_len = value;
-        } else if (change.field == "dwell_len") {
-          config.dwell_len = value;
-          bench->cfg_dwell_len = value;
-        } else if (change.field == "energy_shift") {
-          config.energy_shift = value;
-          bench->cfg_energy_shift = value;
-        } else if (change.field == "input_shift") {
-          config.input_shift = value;
-          bench->cfg_input_shift = value;
-        } else if (change.field == "thresh_mult") {
-          config.thresh_mult = value;
-          bench->cfg_thresh_mult = value;
-        } else if (change.field == "floor_shift") {
-          config.floor_shift = value;
-          bench->cfg_floor_shift = value;
-        } else {
-          finish_fail("unknown setting %s in a change line", change.field.c_str());
-        }
-        model.set_config(config);
-        std::printf("cycle %llu after dwell %llu: %s = %u\n", (unsigned long long)cycle,
-                    (unsigned long long)decided_dwells, change.field.c_str(), value);
-      }
+      for (const Change &change : changes)
+        if (!change.at_pn_loss && change.dwells == decided_dwells) schedule_change(change, cycle);
     }
     if (pending_status_check >= 0 && pending_status_check-- == 0) {
       const DwellResult &r = status_expect;
@@ -1066,6 +1152,11 @@ int main(int argc, char **argv) {
       ++holdin_checks;
       board.check(bench->pn_lock == expected_lock, "cycle %llu PN lock %d expected %d", (unsigned long long)cycle,
                   bench->pn_lock, expected_lock);
+      if (!expected_lock && state >= kCodePullin && !pn_loss_seen) {
+        pn_loss_seen = true;
+        for (const Change &change : changes)
+          if (change.at_pn_loss) schedule_change(change, cycle);
+      }
       if (!expected_lock && state >= kCodePullin && fast_entries > 0) {
         --fast_entries;
         fast_pending = true;
@@ -1152,6 +1243,20 @@ int main(int argc, char **argv) {
                 "verify entry during the block slew: entered %d, requests while busy %llu, recentres %llu",
                 verify_forced, (unsigned long long)requests_while_busy, (unsigned long long)recentres);
   }
+  std::printf("abandoned training dwells %llu, training dwells after them with the peak above the threshold %llu, "
+              "changes in mid-dwell %llu\n",
+              (unsigned long long)abandoned_training, (unsigned long long)suppressed_detections,
+              (unsigned long long)mid_dwell_changes);
+  board.check(applied_changes == changes.size(), "%llu of %zu setting changes applied",
+              (unsigned long long)applied_changes, changes.size());
+  if (expect_abandoned_training >= 0)
+    board.check(abandoned_training == static_cast<uint64_t>(expect_abandoned_training),
+                "%llu abandoned training dwells, expected %lld", (unsigned long long)abandoned_training,
+                (long long)expect_abandoned_training);
+  if (expect_suppressed >= 0)
+    board.check(suppressed_detections == static_cast<uint64_t>(expect_suppressed),
+                "%llu training dwells after an abandoned one had the peak above the threshold, expected %lld",
+                (unsigned long long)suppressed_detections, (long long)expect_suppressed);
   if (abort_after) {
     std::printf("segment-edge aborts: %llu\n", (unsigned long long)aborts_done);
     board.check(aborts_done == 1, "the abort at a segment edge did not happen");
