@@ -1753,6 +1753,18 @@ checker and from random initial state.
    * - ``verify_entry_in_slew``
      - PN_VERIFY entered while a block slew runs: no slew request until it
        ends
+   * - ``bin_step_change``, ``bin_step_sign_change``,
+       ``bin_step_change_late``
+     - a ``bin_step`` change in mid-dwell (500000 to 300000 in bin 1 of
+       four, +500000 to -500000 in bin 1 of five, and changes in bin 3 and
+       then bin 2 of six): each later bin lies at offset(n) with the step
+       present at its bin change
+   * - ``training_abandon_energy_shift``, ``training_abandon_input_shift``,
+       ``training_abandon_seg_len``, ``training_abandon_dwell_len``
+     - a setting changed at the PN loss makes the first dwell of the fast
+       verify a training dwell, and a timeout abandons it: the next search
+       dwell is a training dwell, loads the floor with its cell mean and does
+       not detect, although its peak lies above the threshold
 
 The bench also checks the handover in every test. It keeps the verify
 positions from the dwell results of the model and the slews it sees, forms the
@@ -1761,7 +1773,8 @@ pulse, as well as the zero bin after it. A final slew after a residual is
 checked against the position that the bench predicts from the same residual,
 within half a half-chip plus the drift over 8 samples. It expects one
 ``acq_supervisor_pn_miss`` pulse within 12 cycles of every hold-in dwell that
-misses in its hold-in model. The handover tests below also compare the closed
+misses in its hold-in model, and it requires ``acq_codegen_bin`` to hold
+while a dwell collects its segments. The handover tests below also compare the closed
 rate with the rate offset of the stimulus. They allow 1.5 half-chips over the
 span of the positions, since whole positions can each be half a half-chip off.
 Their dwells are 100 segments of 48 samples, and the received code drifts
