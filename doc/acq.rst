@@ -1759,6 +1759,10 @@ checker and from random initial state.
        four, +500000 to -500000 in bin 1 of five, and changes in bin 3 and
        then bin 2 of six): each later bin lies at offset(n) with the step
        present at its bin change
+   * - ``bin_step_change_in_verify``
+     - a ``bin_step`` change in a verify dwell started from bin 1: verify
+       holds the old offset, and the search that resumes after the failure
+       takes the new step for bin 2
    * - ``training_abandon_energy_shift``, ``training_abandon_input_shift``,
        ``training_abandon_seg_len``, ``training_abandon_dwell_len``
      - a setting changed at the PN loss makes the first dwell of the fast
@@ -1773,8 +1777,8 @@ pulse, as well as the zero bin after it. A final slew after a residual is
 checked against the position that the bench predicts from the same residual,
 within half a half-chip plus the drift over 8 samples. It expects one
 ``acq_supervisor_pn_miss`` pulse within 12 cycles of every hold-in dwell that
-misses in its hold-in model, and it requires ``acq_codegen_bin`` to hold
-while a dwell collects its segments. The handover tests below also compare the closed
+misses in its hold-in model. It requires ``acq_codegen_bin`` to hold the
+offset of the last bin change while a dwell collects its segments. The handover tests below also compare the closed
 rate with the rate offset of the stimulus. They allow 1.5 half-chips over the
 span of the positions, since whole positions can each be half a half-chip off.
 Their dwells are 100 segments of 48 samples, and the received code drifts

@@ -573,6 +573,7 @@ int main(int argc, char **argv) {
     after_abandon = true;
   };
   int64_t bin_before_cycle = 0;
+  int64_t dwell_offset = 0;  // bin offset formed at the last bin change, with the step of that cycle
   bool pn_loss_seen = false;
 
   for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
@@ -610,6 +611,7 @@ int main(int argc, char **argv) {
       pending_status_check = -1;
       verify_dwells = verify_crossings = 0;
       search_bin = search_block = 0;
+      dwell_offset = 0;
       search_resume = false;
       recentre_offset = 0;
       status_wraps = 0;
@@ -680,6 +682,7 @@ int main(int argc, char **argv) {
           }
         }
         if (!search_resume) search_bin = search_block = 0;
+        dwell_offset = offset_of_bin(search_bin);
         bin_held = false;
         search_resume = false;
         recentre_offset = 0;
@@ -933,6 +936,11 @@ int main(int argc, char **argv) {
           if (key != prior_dwell_key) training_pending = true;
           prior_dwell_key = key;
           model.start_dwell(training_pending, state == kPnVerify, verify_centre, segment);
+          const int64_t expected_offset = bin_held ? 0 : dwell_offset;
+          board.check(signed_bits_of(bench->rate_bin, 0, 36) == expected_offset,
+                      "segment %d starts a %s dwell at bin offset %lld, expected %lld", segment,
+                      state == kPnVerify ? "verify" : "search", (long long)signed_bits_of(bench->rate_bin, 0, 36),
+                      (long long)expected_offset);
 
           // The first segment begins after the decision, slew end or state entry
           uint64_t after = entry_cycle;
@@ -1082,6 +1090,7 @@ int main(int argc, char **argv) {
                       (unsigned long long)cycle)) {
         status_expect = results_to_check.front();
         results_to_check.erase(results_to_check.begin());
+        if (!status_expect.verify && !expected_bins.empty()) dwell_offset = offset_of_bin(expected_bins.front());
         transition_of_check = transitions.front().transition;
         count.detections += transitions.front().detect;
         count.verify_passes += transitions.front().pass;
@@ -1131,7 +1140,7 @@ int main(int argc, char **argv) {
 
       const uint32_t expected_bin = expected_bins.empty() ? 0 : expected_bins.front();
       if (!expected_bins.empty()) expected_bins.erase(expected_bins.begin());
-      const int64_t expected_offset = bin_held ? 0 : offset_of_bin(expected_bin);
+      const int64_t expected_offset = bin_held ? 0 : dwell_offset;
       board.check(signed_bits_of(bench->rate_bin, 0, 36) == expected_offset && bench->status_bin == expected_bin,
                   "dwell %llu (%s) bin %u offset %lld, expected bin %u offset %lld", (unsigned long long)count.dwells,
                   r.verify ? "verify" : "search", bench->status_bin, (long long)signed_bits_of(bench->rate_bin, 0, 36),
