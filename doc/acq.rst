@@ -1782,8 +1782,9 @@ checked against the position that the bench predicts from the same residual,
 within half a half-chip plus the drift over 8 samples. It expects one
 ``acq_supervisor_pn_miss`` pulse within 12 cycles of every hold-in dwell that
 misses in its hold-in model. It requires ``acq_codegen_bin`` to hold the
-offset of the last bin change while a dwell collects its segments. The handover tests below also compare the closed
-rate with the rate offset of the stimulus. They allow 1.5 half-chips over the
+offset of the last bin change while a dwell collects its segments. The
+handover tests below also compare the closed rate with the rate offset of the
+stimulus. They allow 1.5 half-chips over the
 span of the positions, since whole positions can each be half a half-chip off.
 Their dwells are 100 segments of 48 samples, and the received code drifts
 about half a half-chip per dwell (1,100 chip/s, near the 1,270 chip/s that the
