@@ -37,6 +37,7 @@ module apd_carrier_lockdet
   logic              flag_restart;
   logic              evaluate_q;
   logic        [4:0] eval_step_q;
+  logic              decision_pending_q;
   logic              dump_end;
 
   assign restart = ~carrier_lockdet_on | carrier_lockdet_sweep_entry;
@@ -133,11 +134,10 @@ module apd_carrier_lockdet
   assign dot_sum_wide  = (FreqSumWidth + 2)'(add_freq(dot_sum_q, loop_lockdet_power.dot));
   assign turn_sum_wide = (FreqSumWidth + 2)'(add_freq(turn_sum_q, loop_lockdet_power.turn));
 
+  // A restart cancels the decision of a dump but not its metric, so the
+  // sequence always runs on to the metric step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evaluate_q  <= 1'b0;
-      eval_step_q <= '0;
-    end else if (restart) begin
       evaluate_q  <= 1'b0;
       eval_step_q <= '0;
     end else if (dump_end) begin
@@ -146,6 +146,16 @@ module apd_carrier_lockdet
     end else if (evaluate_q) begin
       evaluate_q  <= eval_step_q != StepMetric;
       eval_step_q <= eval_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_pending_q <= 1'b0;
+    end else if (restart) begin
+      decision_pending_q <= 1'b0;
+    end else if (dump_end) begin
+      decision_pending_q <= 1'b1;
     end
   end
 
@@ -205,7 +215,7 @@ module apd_carrier_lockdet
   );
   assign turn_pass = eval_dot_positive_q
                    && (TestWidth + 1)'({eval_turn_abs_q, 6'd0}) <= (TestWidth + 1)'(turn_limit_q);
-  assign decide = evaluate_q && eval_step_q == StepDecide;
+  assign decide = evaluate_q && decision_pending_q && eval_step_q == StepDecide;
 
   // A verify dump that misses the threshold but passes half of it is taken
   // again once with the loop running on, since a true lock at 1 dB of prompt
