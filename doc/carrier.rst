@@ -885,15 +885,22 @@ and the latencies).
 Every test checks the prompt value and timing of every sample, a zero Doppler
 word in CODE_PULLIN outside a fast pass, the latencies of the Doppler word
 and the lock flags, and that ``doppler_avg`` never changes unless the locks
-were held in the cycle after a Doppler load. The bench plays the supervisor
-and reports the locks held in CARRIER_TRACK while lock is asserted and no fast
-pass runs. The fast-pass tests also check the stored word on the
+were held in the cycle after a Doppler load or the state is below PN_VERIFY.
+The bench plays the supervisor and reports the locks held in CARRIER_TRACK
+while lock is asserted and no fast pass runs. The fast-pass tests also check the stored word on the
 Doppler output in every cycle of PN_VERIFY and CODE_PULLIN after the first.
 The wander tests set the proportional gain to zero, so that the Doppler word is
 S + V1 and the bound can be judged exactly. Every test reports its preliminary
 locks, its failed verifications and the time from the start of the sweep to
 CARRIER_TRACK. The ``sweep_13k`` tests lower the signal with ``+prompt_loss``
 to stand for the code error of pull-in.
+
+The ``metric`` tests model the arms, the arm AGC and the sums of each long
+dump from the sections above. They check the arm gain at every hsym strobe,
+the flags after every long dump, and ``lock_metric`` 38 cycles after the last
+strobe of the dump, where it must be within one LSB of 2^15 C/P. The signal is
+removed for chosen dumps, so that the dump fails and the bench moves the state
+to CARRIER_SWEEP or below while the dump is still evaluated.
 
 =====================  =====================================================================  ===========================================
 Test                   Case                                                                   Result
@@ -935,6 +942,15 @@ sweep_13k_48_loss1_34  as sweep_13k_48_loss1, seed 34                           
 sweep_13k_48_loss1_37  as sweep_13k_48_loss1, seed 37, a second verify dump required          CARRIER_TRACK 0.138 s, first verify dump
                                                                                               C/P 0.046, locked on the second,
                                                                                               30.6° rms
+metric_verify_fail     70 dB-Hz, 1 kHz, ``verify_len`` 512, the signal removed on each entry  5 failed verify dumps, C/P -0.045 to
+                       into CARRIER_VERIFY                                                    +0.050, each in ``lock_metric``
+metric_second_fail     as metric_verify_fail, ``lock_frac`` 0.996, the signal removed for     3 first dumps C/P 0.954 to 0.960, 3 failed
+                       the second verify dump                                                 second dumps C/P -0.129 to -0.068, each
+                                                                                              in ``lock_metric``
+metric_monitor_verify  as metric_verify_fail, state held in CARRIER_VERIFY after lock, the    3 failed monitor dumps, C/P 0.012 to
+                       signal removed for the monitor dump                                    0.064, each in ``lock_metric``
+metric_monitor_search  first monitor dump in CARRIER_TRACK without the signal, PN_SEARCH      C/P -0.078 in ``lock_metric`` after the
+                       in the cycle after lock falls                                          restart
 =====================  =====================================================================  ===========================================
 
 Whether a beat note crosses the short threshold depends on the carrier phase

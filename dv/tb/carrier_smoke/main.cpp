@@ -12,6 +12,7 @@
 #include "../../../sw/include/apd_regs.h"
 #include "Vapd_carrier.h"
 #include "check.h"
+#include "lock_model.h"
 #include "options.h"
 #include "rng.h"
 
@@ -28,10 +29,12 @@ constexpr int kShapedAmplitude = 64;
 constexpr double kArmRmsTarget = 1448.0;
 constexpr int kDopplerLatency = 28;  // cycles from the hsym strobe
 constexpr int kFlagLatency = 30;
+constexpr int kMetricLatency = 38;
 constexpr uint64_t kFoldWindow = 9600;  // samples, about 200 updates at 216 ksym/s
 constexpr int32_t kPullinBound = 1 << 17;  // V1 limit below CARRIER_TRACK, Doppler LSB
 
 enum RxState : uint8_t {
+  kPnSearch = 2,
   kPnVerify = 3,
   kCodePullin = 4,
   kCarrierSweep = 5,
@@ -42,6 +45,7 @@ enum RxState : uint8_t {
 
 const char* state_name(int state) {
   switch (state) {
+    case kPnSearch: return "PN_SEARCH";
     case kPnVerify: return "PN_VERIFY";
     case kCodePullin: return "CODE_PULLIN";
     case kCarrierSweep: return "CARRIER_SWEEP";
@@ -99,7 +103,7 @@ Gain split_gain(double gain) {
 
 // Design-point settings, which are the register reset values, in configuration order. A
 // positive lock_frac (2^-8 units) replaces the long-dump threshold.
-void configure_design_point(Vapd_carrier& top, int64_t lock_frac) {
+apd::LockSettings configure_design_point(Vapd_carrier& top, int64_t lock_frac) {
   pack(top.hostif_carrier_cfg,
        {{32, RESET_FIELD(CR_SWEEP_LOW, SWEEP_LOW)},
         {32, RESET_FIELD(CR_SWEEP_HIGH, SWEEP_HIGH)},
@@ -128,6 +132,14 @@ void configure_design_point(Vapd_carrier& top, int64_t lock_frac) {
         {16, RESET_FIELD(CR_SETTLE, SETTLE_LEN)}});
   apd::Report::get().note("config: register reset values (design point)%s",
                           lock_frac > 0 ? ", lock_frac replaced" : "");
+  return {static_cast<int>(RESET_FIELD(CR_ARM, ARM_SHIFT)),
+          static_cast<int>(RESET_FIELD(CR_ARM, ARM_REF)),
+          static_cast<int>(RESET_FIELD(CR_COHERENT, COH_REF)),
+          static_cast<int>(RESET_FIELD(CR_COHERENT, AGC_FAST_SHIFT)),
+          static_cast<int>(RESET_FIELD(CR_COHERENT, AGC_SLOW_SHIFT)),
+          static_cast<int>(RESET_FIELD(CR_LOCK_LEN, VERIFY_LEN)),
+          static_cast<int>(lock_frac > 0 ? lock_frac : RESET_FIELD(CR_LOCK_FRAC, LOCK_FRAC)),
+          static_cast<int>(RESET_FIELD(CR_LOCK_FRAC, FALSELOCK_FRAC))};
 }
 
 // STIMULUS AND LOOP SETTINGS
@@ -177,6 +189,9 @@ struct Scenario {
   double prompt_loss_db;
   double near_hz;
   double track_max_s;
+  std::string signal_off;
+  bool hold_verify;
+  bool lock_loss_to_search;
 };
 
 Scenario read_scenario(const apd::Plusargs& args) {
@@ -226,11 +241,14 @@ Scenario read_scenario(const apd::Plusargs& args) {
   s.prompt_loss_db = args.number("prompt_loss", 0.0);
   s.near_hz = args.number("near", 1000.0);
   s.track_max_s = args.number("track_max", 0.0);
+  s.signal_off = args.text("signal_off", "");
+  s.hold_verify = args.has("hold_verify");
+  s.lock_loss_to_search = args.text("lock_loss", "") == "search";
   return s;
 }
 
 // Configuration from the loop equations of the design document
-void configure(Vapd_carrier& top, const Scenario& s) {
+apd::LockSettings configure(Vapd_carrier& top, const Scenario& s) {
   const double half_symbol = 1.0 / (2.0 * s.symbol_rate);
   const double design_snr = 2.0 * std::pow(10.0, s.design_cn0_db / 10.0) * half_symbol;
   const double coh_ref = std::round(8192.0 * design_snr / (design_snr + 2.0));
@@ -275,6 +293,8 @@ void configure(Vapd_carrier& top, const Scenario& s) {
       coh_ref, pull1.mantissa, pull1.shift, pull2.mantissa, pull2.shift, track1.mantissa,
       track1.shift, track2.mantissa, track2.shift, track3.mantissa, track3.shift, arm_shift,
       sweep_step);
+  return {arm_shift, 8192, static_cast<int>(coh_ref), 8, 11, s.verify_len,
+          static_cast<int>(fraction(s.lock_frac)), 64};
 }
 
 // Despread signal, the front-end NCO and the AGC-free baseband
@@ -316,7 +336,7 @@ class Baseband {
     const double true_cycles =
         s_.offset_hz * t + 0.5 * s_.rate_hz_s * t * t + s_.phase_cycles + phase_step_;
     const double error = 2.0 * kPi * (true_cycles - nco_cycles_);
-    const double level = amplitude_ * chip_value_ * manchester;
+    const double level = signal_on_ ? amplitude_ * chip_value_ * manchester : 0.0;
     const auto quantize = [](double value) {
       const long rounded = std::lround(value);
       return static_cast<int>(std::max(-2048L, std::min(2047L, rounded)));
@@ -343,6 +363,7 @@ class Baseband {
   }
 
   void step_phase(double cycles) { phase_step_ += cycles; }
+  void set_signal(bool on) { signal_on_ = on; }
 
  private:
   const Scenario& s_;
@@ -356,6 +377,7 @@ class Baseband {
   int data_ = 1;
   double nco_cycles_ = 0.0;
   double phase_step_ = 0.0;
+  bool signal_on_ = true;
 };
 
 uint64_t pack_replica(const Baseband::Sample& sample) {
@@ -390,10 +412,11 @@ int main(int argc, char** argv) {
 
   auto top = std::make_unique<Vapd_carrier>(context.get());
   const std::string settings = args.text("settings", "computed");
+  apd::LockSettings lock_settings{};
   if (settings == "design_point") {
-    configure_design_point(*top, args.integer("lock_frac_word", 0));
+    lock_settings = configure_design_point(*top, args.integer("lock_frac_word", 0));
   } else if (settings == "computed") {
-    configure(*top, s);
+    lock_settings = configure(*top, s);
   } else {
     report.fail("unknown settings %s", settings.c_str());
     return report.finish();
@@ -527,8 +550,7 @@ int main(int argc, char** argv) {
   int near_failures = 0, far_locks = 0;
   double sweep_start_time = -1.0, track_time = -1.0;
 
-  // Lock metric of each long dump that reaches the status. A failed verify dump never does, because
-  // the return to CARRIER_SWEEP restarts the detector before the metric is formed.
+  // Lock metric of each long dump, as the status shows it
   std::vector<double> verify_metrics, monitor_metrics;
   int verify_retries = 0;
   bool verify_dump_open = false;
@@ -544,6 +566,27 @@ int main(int argc, char** argv) {
   uint64_t trace_count = 0;
   const int32_t sweep_low_word = word(s.sweep_low_hz);
   const int32_t sweep_high_word = word(s.sweep_high_hz);
+
+  // Long dumps against the lock model, each checked at the flag and metric latencies
+  struct DumpCheck {
+    uint64_t end_cycle;  // strobe of the last update
+    apd::LockModel::Outcome outcome;
+    int metric_before;
+    int restart_state;  // CARRIER_SWEEP or below, entered before the metric is due
+  };
+  const bool check_metric = s.name == "metric";
+  apd::LockModel lock_model(lock_settings);
+  bool model_running = true;
+  std::deque<DumpCheck> dump_checks;
+  uint64_t gain_checked = 0, gain_errors = 0;
+  uint64_t flags_checked = 0, flag_errors = 0;
+  uint64_t metrics_checked = 0, metric_errors = 0, metric_stray = 0;
+  int restarted_dumps = 0, restarted_flat = 0;
+  const std::string restart_kind = args.text("restart_kind", "verify");
+  const apd::LockModel::Phase restart_phase = restart_kind == "second"    ? apd::LockModel::Phase::kSecondVerify
+                                              : restart_kind == "monitor" ? apd::LockModel::Phase::kMonitor
+                                                                          : apd::LockModel::Phase::kVerify;
+  const bool restart_below = args.text("restart_to", "sweep") == "below";
 
   // After a reset or a carrier loss the acquisition is judged again from the start
   const auto start_over = [&](int32_t doppler_before) {
@@ -627,6 +670,10 @@ int main(int argc, char** argv) {
       const uint64_t prompt = top->carrier_chain_prompt;
       if ((prompt >> 32) & 1U) {
         ++prompt_count;
+        if (check_metric && model_running) {
+          lock_model.add_prompt(expected_prompt(sample.re, sample.shaped),
+                                expected_prompt(sample.im, sample.shaped));
+        }
         const int re = static_cast<int16_t>((prompt >> 16) & 0xffff);
         const int im = static_cast<int16_t>(prompt & 0xffff);
         if (slot_cycle != 1 || re != expected_prompt(sample.re, sample.shaped) ||
@@ -643,6 +690,8 @@ int main(int argc, char** argv) {
       const bool prelock = top->carrier_supervisor_prelock;
       const bool lock = top->carrier_supervisor_lock;
       const bool settled = top->carrier_supervisor_settled;
+      const bool prelock_rose = prelock && !last_prelock;
+      const bool lock_fell = !lock && last_lock;
       const int32_t doppler_now = static_cast<int32_t>(top->carrier_chain_doppler);
       if (state == kCodePullin && !fast && cycles_in_state > 1 && doppler_now != 0) {
         doppler_nonzero_early = true;
@@ -757,10 +806,14 @@ int main(int argc, char** argv) {
       const int metric_read = static_cast<int16_t>((top->carrier_hostif_status[1] >> 24) |
                                                     ((top->carrier_hostif_status[2] & 0xff) << 8));
       const int32_t doppler_average = static_cast<int32_t>(top->carrier_hostif_status[0]);
-      // The mean takes an update two cycles after the Doppler load, with the locks of the cycle between
-      if (doppler_average != last_average && !held_before && !in_reset && !reset_before) ++average_changes_unheld;
+      // The mean takes an update two cycles after the Doppler load, with the locks of the cycle between.
+      // Below PN_VERIFY it is cleared.
+      const bool average_cleared = state < kPnVerify && doppler_average == 0;
+      if (doppler_average != last_average && !held_before && !in_reset && !reset_before && !average_cleared) {
+        ++average_changes_unheld;
+      }
       if (in_reset || state < kPnVerify) average_primed = false;
-      if (doppler_average != last_average && !average_primed && !in_reset && !reset_before) {
+      if (doppler_average != last_average && !average_primed && !in_reset && !reset_before && !average_cleared) {
         bool matches = false;
         for (const int32_t word : recent_words) matches = matches || word == doppler_average;
         if (!matches) ++average_prime_errors;
@@ -771,6 +824,63 @@ int main(int argc, char** argv) {
       last_average = doppler_average;
       reset_before = in_reset;
       held_before = locks_held;
+
+      // LOCK MODEL
+      if (check_metric && model_running && hsym && state >= kCodePullin) {
+        const uint32_t arm_gain = (top->carrier_hostif_status[1] >> 8) & 0xffff;
+        ++gain_checked;
+        if (arm_gain != lock_model.gain_high() && gain_errors++ < 5) {
+          report.fail("%.4f s: arm gain %u at the strobe, model %u", now, arm_gain, lock_model.gain_high());
+        }
+        const apd::LockModel::Outcome outcome = lock_model.update(state >= kCarrierTrack, settled);
+        if (outcome.ended) {
+          dump_checks.push_back({cycle, outcome, metric_read, 0});
+          const bool verify_dump = outcome.phase != apd::LockModel::Phase::kMonitor;
+          if ((s.signal_off == "second" && outcome.retry) ||
+              (s.signal_off == "monitor" && verify_dump && outcome.lock)) {
+            baseband.set_signal(false);
+          }
+        }
+      }
+      if (check_metric && model_running && prelock_rose && state >= kCarrierSweep &&
+          lock_model.phase() == apd::LockModel::Phase::kIdle) {
+        lock_model.start_verify();
+      }
+      for (const DumpCheck& check : dump_checks) {
+        if (cycle != check.end_cycle + kFlagLatency - 1) continue;
+        ++flags_checked;
+        if ((prelock != check.outcome.prelock || lock != check.outcome.lock) && flag_errors++ < 5) {
+          report.fail("%.4f s: after the %s dump prelock %d lock %d, model %d %d", now,
+                      apd::phase_name(check.outcome.phase), prelock, lock, check.outcome.prelock,
+                      check.outcome.lock);
+        }
+      }
+      if (!dump_checks.empty() && cycle == dump_checks.front().end_cycle + kMetricLatency - 1) {
+        const DumpCheck check = dump_checks.front();
+        dump_checks.pop_front();
+        ++metrics_checked;
+        const double expected = check.outcome.metric;
+        const bool counted = check.restart_state != 0 && check.outcome.phase == restart_phase &&
+                             (restart_below ? check.restart_state < kCarrierSweep : check.restart_state == kCarrierSweep);
+        if (counted) {
+          ++restarted_dumps;
+          if (std::fabs(expected - check.metric_before) < 2.0) ++restarted_flat;
+        }
+        report.note("%.4f s: %s dump C/P %+.5f%s, lock_metric %d, expected %.2f, %d before%s%s", now,
+                    apd::phase_name(check.outcome.phase), check.outcome.ratio,
+                    check.outcome.lock ? " locked" : check.outcome.retry ? " verified again" : " failed",
+                    metric_read, expected, check.metric_before,
+                    check.restart_state != 0 ? ", restart in " : "",
+                    check.restart_state != 0 ? state_name(check.restart_state) : "");
+        if (std::fabs(metric_read - expected) >= 1.0 && metric_errors++ < 10) {
+          report.fail("%.4f s: lock_metric %d after the %s dump, C/P of the dump gives %.2f", now, metric_read,
+                      apd::phase_name(check.outcome.phase), expected);
+        }
+      } else if (check_metric && metric_read != metric_now && metric_stray++ < 5) {
+        report.fail("%.4f s: lock_metric changed to %d with no long dump %d cycles before", now, metric_read,
+                    kMetricLatency);
+      }
+
       if (metric_read != metric_now) {
         if (verify_dump_open) {
           verify_metrics.push_back(metric_read / 32768.0);
@@ -849,10 +959,12 @@ int main(int argc, char** argv) {
         next_state = kCarrierSweep;
       } else if (state == kCarrierSweep && prelock) {
         next_state = kCarrierVerify;
-      } else if (state == kCarrierVerify && lock) {
+      } else if (state == kCarrierVerify && lock && !s.hold_verify) {
         next_state = kCarrierTrack;
       } else if (state == kCarrierVerify && !prelock) {
         next_state = kCarrierSweep;
+      } else if (s.lock_loss_to_search && state >= kCarrierTrack && lock_fell) {
+        next_state = kPnSearch;
       } else if (state == kCarrierTrack && settled) {
         next_state = kSymbolSync;
         if (!settled_seen) {
@@ -867,6 +979,14 @@ int main(int argc, char** argv) {
         if (next_state == kCarrierSweep && next_fast) fast_sweep_time = now;
         if (next_state == kCarrierSweep && sweep_start_time < 0.0) sweep_start_time = now;
         if (next_state == kCarrierTrack && track_time < 0.0) track_time = now;
+        if (check_metric && next_state <= kCarrierSweep) {
+          for (DumpCheck& check : dump_checks) check.restart_state = next_state;
+          lock_model.restart();
+          baseband.set_signal(true);
+          // Below CODE_PULLIN the arms stop, and the model with them
+          if (next_state < kCodePullin) model_running = false;
+        }
+        if (s.signal_off == "verify" && next_state == kCarrierVerify) baseband.set_signal(false);
         state = next_state;
         fast = next_fast;
         entry = true;
@@ -960,7 +1080,8 @@ int main(int argc, char** argv) {
     const bool disturbances_done = (s.reset_at_s <= 0.0 || reset_done) &&
                                    (s.reentry_at_s <= 0.0 || reentry_done) &&
                                    (s.name != "fast" || fast_done);
-    if (s.name != "falselock" && s.name != "saturate" && s.name != "wander" && !s.open_loop &&
+    if (s.name != "falselock" && s.name != "saturate" && s.name != "wander" && s.name != "metric" &&
+        !s.open_loop &&
         disturbances_done && settled_start >= 0.0 &&
         now >= settled_start + s.measure_s) {
       measurement_done = true;
@@ -1077,6 +1198,25 @@ int main(int argc, char** argv) {
             "loop frequency reached the bound (%d to %d)", pullin_low, pullin_high);
     }
   }
+  if (check_metric) {
+    const char* target = restart_below ? "a state below CARRIER_SWEEP" : "CARRIER_SWEEP";
+    CHECK(gain_checked > 0 && gain_errors == 0, "arm gain equals the AGC model at every strobe (%llu strobes)",
+          static_cast<unsigned long long>(gain_checked));
+    CHECK(flags_checked > 0 && flag_errors == 0, "flags after every long dump follow the model (%llu dumps)",
+          static_cast<unsigned long long>(flags_checked));
+    CHECK(metrics_checked > 0 && metric_errors == 0,
+          "lock_metric within one LSB of 2^15 C/P of every long dump, %d cycles after its last strobe "
+          "(%llu dumps, %llu wrong)",
+          kMetricLatency, static_cast<unsigned long long>(metrics_checked),
+          static_cast<unsigned long long>(metric_errors));
+    CHECK(metric_stray == 0, "lock_metric changes only after a long dump (%llu other changes)",
+          static_cast<unsigned long long>(metric_stray));
+    const int restart_min = static_cast<int>(args.integer("restart_min", 1));
+    CHECK(restarted_dumps >= restart_min, "%d %s dumps met a return to %s before their metric (%d required)",
+          restarted_dumps, apd::phase_name(restart_phase), target, restart_min);
+    CHECK(restarted_flat == 0, "each of them expects a metric at least 2 LSB from the value before it (%d do not)",
+          restarted_flat);
+  }
 
   if (s.name == "falselock" || s.name == "beatnote") {
     CHECK(!failures.empty(), "verification failed (%zu times)", failures.size());
@@ -1112,7 +1252,7 @@ int main(int argc, char** argv) {
     CHECK(metric_now == -32767, "lock_metric saturates at -32767 with I = 0 (read %d at the end)",
           metric_now);
     CHECK(!top->carrier_supervisor_lock, "lock cleared by the dump with I = 0");
-  } else if (s.name == "wander" || (s.name == "fast" && s.open_loop)) {
+  } else if (s.name == "wander" || s.name == "metric" || (s.name == "fast" && s.open_loop)) {
     // Judged above, with no tracking to measure
   } else if (s.name == "beatnote") {
     CHECK(prelock_rises >= 1, "beat note crossed the short threshold (%d prelocks)", prelock_rises);
