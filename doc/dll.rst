@@ -546,8 +546,9 @@ Verification notes
 ------------------
 
 The bound checker ``dv/checkers/apd_dll_checker.sv`` recomputes each update from
-D, the Doppler word, the mode and the gains with its own arithmetic and checks
-both outputs and the integrator. At aiding engagement and at each fold two
+D, the Doppler word, the mode, the gains and ``aid_ratio`` with its own
+arithmetic and checks both outputs and the integrator. Like the filter, it takes
+the gains and the ratio at the close. At aiding engagement and at each fold two
 concurrent assertions check that ``loop + aid`` moved by no more than the
 loop-filter terms of that update and that the aiding term is zero. It keeps
 its own counts for the wide start, the hold and the gears. It checks that

@@ -39,6 +39,10 @@ module apd_dll_checker
   int     wide_shift;
   longint ladder_count;
   logic   track_at_close;
+  logic   narrow_at_close;
+  int     kp_at_close;
+  int     ki_at_close;
+  longint ratio_at_close;
   longint doppler_mean;
   longint doppler_sum;
   logic   doppler_primed;
@@ -111,6 +115,10 @@ module apd_dll_checker
       hold_count <= 0;
       ladder_count <= 0;
       track_at_close <= 1'b0;
+      narrow_at_close <= 1'b0;
+      kp_at_close <= 0;
+      ki_at_close <= 0;
+      ratio_at_close <= 0;
       doppler_mean <= 0;
       doppler_sum <= 0;
       doppler_primed <= 1'b0;
@@ -151,7 +159,25 @@ module apd_dll_checker
         done_seen <= 1'b0;
       end else begin
         if (start) begin
+          // Gains and ratio at the close
+          narrow = ctrl.state >= RxCarrierTrack && hold_count >= hold_updates;
+          kp = int'(cfg.pull_kp_shift);
+          ki = int'(cfg.pull_ki_shift);
+          wide_gear = wide_gear_of(hold_count);
+          if (wide_gear > 0) begin
+            kp = kp + wide_gear;
+            ki = ki + 2 * wide_gear - 1 > 34 ? 34 : ki + 2 * wide_gear - 1;
+          end else if (narrow) begin
+            gear = 0;
+            while ((((ladder_count >>> hold_shift) + 2) >>> (gear + 1)) != 0) gear++;
+            kp = kp > int'(cfg.track_kp_shift) + gear ? kp - gear : int'(cfg.track_kp_shift);
+            ki = ki > int'(cfg.track_ki_shift) + 2 * gear ? ki - 2 * gear : int'(cfg.track_ki_shift);
+          end
           track_at_close <= ctrl.state >= RxCarrierTrack;
+          narrow_at_close <= narrow;
+          kp_at_close <= kp;
+          ki_at_close <= ki;
+          ratio_at_close <= longint'(cfg.aid_ratio);
           doppler_primed <= 1'b1;
           if (doppler_primed) begin
             doppler_sum  <= doppler_sum + longint'(doppler) - (doppler_sum >>> 8);
@@ -165,33 +191,21 @@ module apd_dll_checker
         if (disc_done) done_seen <= 1'b1;
         if (commit) begin
           d = longint'(disc_value);
-          narrow = track_at_close && hold_count >= hold_updates;
-          kp = int'(cfg.pull_kp_shift);
-          ki = int'(cfg.pull_ki_shift);
-          wide_gear = wide_gear_of(hold_count);
-          if (wide_gear > 0) begin
-            kp = kp + wide_gear;
-            ki = ki + 2 * wide_gear - 1 > 34 ? 34 : ki + 2 * wide_gear - 1;
-          end else if (narrow) begin
-            gear = 0;
-            while ((((ladder_count >>> hold_shift) + 2) >>> (gear + 1)) != 0) gear++;
-            kp = kp > int'(cfg.track_kp_shift) + gear ? kp - gear : int'(cfg.track_kp_shift);
-            ki = ki > int'(cfg.track_ki_shift) + 2 * gear ? ki - 2 * gear : int'(cfg.track_ki_shift);
-          end
           if (hold_count < hold_updates) hold_count <= hold_count + 1;
           if (!track_at_close) ladder_count <= 0;
-          else if (narrow && ladder_count < (64'sd1 <<< 24) - 1) ladder_count <= ladder_count + 1;
+          else if (narrow_at_close && ladder_count < (64'sd1 <<< 24) - 1)
+            ladder_count <= ladder_count + 1;
           fold = (model_engaged && !track_at_close) ? (model_aid <<< 12) : 0;
-          integ = clamp(model_integ + fold + (d <<< ki), IntegMin, IntegMax);
-          proportional = d <<< kp;
+          integ = clamp(model_integ + fold + (d <<< ki_at_close), IntegMin, IntegMax);
+          proportional = d <<< kp_at_close;
           engaged = model_engaged;
           if (track_at_close && !engaged) begin
             new_aid = 0;
             model_reference <= doppler_mean;
             model_engaged   <= 1'b1;
           end else if (track_at_close) begin
-            new_aid = clamp((longint'(cfg.aid_ratio) * (doppler_mean - model_reference)) >>> 8,
-                            OutMin, OutMax);
+            new_aid =
+                clamp((ratio_at_close * (doppler_mean - model_reference)) >>> 8, OutMin, OutMax);
           end else begin
             new_aid = 0;
             model_engaged <= 1'b0;
@@ -209,7 +223,7 @@ module apd_dll_checker
           ) + magnitude(
               last_proportional
           ) + magnitude(
-              d <<< ki
+              d <<< ki_at_close
           )) / 4096 + 2;
           last_proportional <= proportional;
           compare_next <= 1'b1;
