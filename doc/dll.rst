@@ -560,6 +560,11 @@ that the discriminator is done before every commit, that no half-symbol closes
 while an update runs, and that no piece reaches the power stage while it is
 busy.
 
+The top-level test ``top_link.link_aid_ratio_apply`` applies ``aid_ratio`` 120
+times in DATA_VALID at 70 dB-Hz, alternating between 779537 and 795285 at 200
+to 2,000 cycles apart, so that some applies fall between the close and the
+commit of an update.
+
 The testbench ``dv/tb/dll_smoke`` closes the loop through ``apd_codegen``. It
 builds a Bi-phase-L, Gold-coded baseband with rectangular chips and white noise
 at 401 LSB rms per rail, runs the hardware from CODE_PULLIN on with the design

@@ -493,12 +493,21 @@ The bound checker ``dv/checkers/apd_supervisor_checker.sv`` holds the concurrent
 - ``fast_reacq`` is set only in PN_VERIFY to CARRIER_VERIFY, starts only with a dropout out of
   CARRIER_TRACK or later while ``reacq_enable`` is set, and changes only with ``entry``.
   ``coast`` is high exactly in PN_VERIFY of a fast pass.
-- For each lock the checker counts the strobes at which the lock has been missing in a watching
-  state, and the count never reaches (``dropout_count`` + 1) x ``eval_len`` - 1 while the state
-  still watches that lock.
+- For each lock the checker follows the evaluation intervals and counts the strobes in a row at
+  which the lock has been missing in a watching state. At the first of them, and again at every
+  change of ``eval_len`` or ``dropout_count``, it sets a deadline: the strobes left in the
+  interval in progress (at least one), then ``dropout_count`` whole intervals, or one fewer when
+  the interval in progress has been missing throughout. The state must stop watching the lock
+  by the deadline. Without an apply the deadline is the strobe at which the dropout is declared.
 - ``locks_held`` is set only in CODE_PULLIN to DATA_VALID outside the entry cycle, rises only
   after a strobe at which every watched lock was asserted, and is clear after a strobe with a
   watched lock missing and after a ``pn_miss`` pulse.
+
+The top-level tests ``top_link.link_dropout_apply_symbol``, ``_carrier`` and ``_pn`` fade the
+signal at 70 dB-Hz and apply shorter dropout settings while the named lock is the only watched
+lock that is missing. Each checks that the dropout of that lock follows within
+(``dropout_count`` + 1) x ``eval_len`` strobes of the apply, counted with the applied values,
+and enters the state that the transition table gives.
 
 The formal harness ``dv/formal/apd_supervisor_formal.sv`` states the same properties as single
 clocked expressions for SymbiYosys (``dv/formal/apd_supervisor.sby``). It shortens the timeout

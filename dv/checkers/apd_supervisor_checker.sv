@@ -66,54 +66,79 @@ module apd_supervisor_checker
   end
 
   // DROPOUT BOUND
-  // A lock missing at (count + 1) * eval_len - 1 strobes in a row must have left its states.
-  logic            [31:0] bound;
-  logic            [31:0] pn_missing_q;
-  logic            [31:0] carrier_missing_q;
-  logic            [31:0] symbol_missing_q;
-  logic                   watch_pn;
-  logic                   watch_carrier;
-  logic                   watch_symbol;
-  logic                   cfg_changed;
-  supervisor_cfg_t        cfg_prev_q;
+  // A run of missing strobes gets its deadline at its first strobe and again at every change of
+  // eval_len or dropout_count, because an apply moves the end of the interval in progress.
+  localparam int Locks = 3;  // PN, carrier, symbol
 
-  logic            [31:0] eval_len;
-  logic            [31:0] dropout_count;
+  logic [     31:0] eval_len;
+  logic [     31:0] dropout_count;
+  logic [     31:0] eval_len_prev_q;
+  logic [     31:0] dropout_count_prev_q;
+  logic             dropout_cfg_changed;
+  logic             watch_pn;
+  logic             watch_carrier;
+  logic             watch_symbol;
+  logic [Locks-1:0] lock_watch;
+  logic [Locks-1:0] lock_set;
+  logic [     31:0] position_q           [Locks];  // strobes of the interval in progress
+  logic [     31:0] missing_q            [Locks];  // strobes in a row with the lock clear
+  logic [     31:0] deadline_q           [Locks];  // missing strobes by which the dropout is due
+  logic [     31:0] deadline             [Locks];
 
   assign eval_len = (hostif_supervisor_cfg.eval_len == '0) ? 32'd1
                                                            : 32'(hostif_supervisor_cfg.eval_len);
   assign dropout_count = (hostif_supervisor_cfg.dropout_count == '0) ? 32'd1
                        : 32'(hostif_supervisor_cfg.dropout_count);
-  assign bound = dropout_count * eval_len + eval_len - 32'd1;
+  assign dropout_cfg_changed = (eval_len != eval_len_prev_q)
+                             || (dropout_count != dropout_count_prev_q);
 
   assign watch_pn = (state >= RxCodePullin)
                   && !(supervisor_chain_ctrl.entry && state == RxCodePullin);
   assign watch_carrier = state >= RxCarrierTrack;
   assign watch_symbol = state == RxDataValid;
-  assign cfg_changed = cfg_prev_q != hostif_supervisor_cfg;
+  assign lock_watch = {watch_symbol, watch_carrier, watch_pn};
+  assign lock_set = {events.symbol_lock, events.carrier_lock, events.pn_lock};
+
+  // Strobes left in the interval in progress, then the whole intervals still needed
+  always_comb begin
+    for (int index = 0; index < Locks; index++) begin
+      logic [31:0] left;
+      logic [31:0] whole;
+      left = (position_q[index] + 32'd1 >= eval_len) ? 32'd1 : eval_len - position_q[index];
+      whole = (missing_q[index] >= position_q[index]) ? dropout_count - 32'd1 : dropout_count;
+      deadline[index] = missing_q[index] + left + whole * eval_len;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_prev_q        <= '0;
-      pn_missing_q      <= '0;
-      carrier_missing_q <= '0;
-      symbol_missing_q  <= '0;
+      eval_len_prev_q      <= 32'd1;
+      dropout_count_prev_q <= 32'd1;
+      for (int index = 0; index < Locks; index++) begin
+        position_q[index] <= '0;
+        missing_q[index]  <= '0;
+        deadline_q[index] <= '0;
+      end
     end else begin
-      cfg_prev_q <= hostif_supervisor_cfg;
-      if (!watch_pn | cfg_changed | events.pn_lock) begin
-        pn_missing_q <= '0;
-      end else if (symsync_supervisor_hsym.valid) begin
-        pn_missing_q <= pn_missing_q + 1'b1;
-      end
-      if (!watch_carrier | cfg_changed | events.carrier_lock) begin
-        carrier_missing_q <= '0;
-      end else if (symsync_supervisor_hsym.valid) begin
-        carrier_missing_q <= carrier_missing_q + 1'b1;
-      end
-      if (!watch_symbol | cfg_changed | events.symbol_lock) begin
-        symbol_missing_q <= '0;
-      end else if (symsync_supervisor_hsym.valid) begin
-        symbol_missing_q <= symbol_missing_q + 1'b1;
+      eval_len_prev_q      <= eval_len;
+      dropout_count_prev_q <= dropout_count;
+      for (int index = 0; index < Locks; index++) begin
+        if (!lock_watch[index]) begin
+          position_q[index] <= '0;
+          missing_q[index]  <= '0;
+          deadline_q[index] <= '0;
+        end else begin
+          // An interval ends at the first strobe at which it holds eval_len strobes
+          if (symsync_supervisor_hsym.valid) begin
+            position_q[index] <= (position_q[index] + 32'd1 >= eval_len) ? '0
+                               : position_q[index] + 32'd1;
+            missing_q[index] <= lock_set[index] ? '0 : missing_q[index] + 32'd1;
+          end
+          if ((symsync_supervisor_hsym.valid && !lock_set[index] && missing_q[index] == '0)
+              || (dropout_cfg_changed && missing_q[index] != '0)) begin
+            deadline_q[index] <= deadline[index];
+          end
+        end
       end
     end
   end
@@ -224,15 +249,16 @@ module apd_supervisor_checker
 
   // Bounded dropout detection
   a_pn_dropout_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !(watch_pn && (pn_missing_q >= bound)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(watch_pn && (missing_q[0] != '0) && (missing_q[0] >= deadline_q[0])));
 
   a_carrier_dropout_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(watch_carrier && (carrier_missing_q >= bound)));
+    !(watch_carrier && (missing_q[1] != '0) && (missing_q[1] >= deadline_q[1])));
 
   a_symbol_dropout_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(watch_symbol && (symbol_missing_q >= bound)));
+    !(watch_symbol && (missing_q[2] != '0) && (missing_q[2] >= deadline_q[2])));
 
   // COVER
   c_data_valid :

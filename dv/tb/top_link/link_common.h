@@ -114,5 +114,7 @@ void test_adc_in_reset(VerilatedContext* context, const TestSetup& setup);
 void test_fade_reacq(VerilatedContext* context, const TestSetup& setup);
 void test_antenna_switch(VerilatedContext* context, const TestSetup& setup);
 void test_relay_switch(VerilatedContext* context, const TestSetup& setup);
+void test_dropout_apply(VerilatedContext* context, const TestSetup& setup);
+void test_aid_ratio_apply(VerilatedContext* context, const TestSetup& setup);
 
 }  // namespace apd

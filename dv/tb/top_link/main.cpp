@@ -68,6 +68,10 @@ int main(int argc, char** argv) {
       apd::test_antenna_switch(context.get(), setup);
     } else if (test == "relay_switch") {
       apd::test_relay_switch(context.get(), setup);
+    } else if (test == "dropout_apply") {
+      apd::test_dropout_apply(context.get(), setup);
+    } else if (test == "aid_ratio_apply") {
+      apd::test_aid_ratio_apply(context.get(), setup);
     } else {
       report.fail("unknown test '%s'", test.c_str());
     }
