@@ -546,8 +546,9 @@ Verification notes
 ------------------
 
 The bound checker ``dv/checkers/apd_dll_checker.sv`` recomputes each update from
-D, the Doppler word, the mode and the gains with its own arithmetic and checks
-both outputs and the integrator. At aiding engagement and at each fold two
+D, the Doppler word, the mode, the gains and ``aid_ratio`` with its own
+arithmetic and checks both outputs and the integrator. Like the filter, it takes
+the gains and the ratio at the close. At aiding engagement and at each fold two
 concurrent assertions check that ``loop + aid`` moved by no more than the
 loop-filter terms of that update and that the aiding term is zero. It keeps
 its own counts for the wide start, the hold and the gears. It checks that
@@ -558,6 +559,11 @@ zero, that a handover arrives only in PN_VERIFY,
 that the discriminator is done before every commit, that no half-symbol closes
 while an update runs, and that no piece reaches the power stage while it is
 busy.
+
+The top-level test ``top_link.link_aid_ratio_apply`` applies ``aid_ratio`` 120
+times in DATA_VALID at 70 dB-Hz, alternating between 779537 and 795285 at 200
+to 2,000 cycles apart, so that some applies fall between the close and the
+commit of an update.
 
 The testbench ``dv/tb/dll_smoke`` closes the loop through ``apd_codegen``. It
 builds a Bi-phase-L, Gold-coded baseband with rectangular chips and white noise
