@@ -12,9 +12,13 @@ RTL_F     := rtl/apd.f
 all: lint test elab
 
 # LINT
+# The layout wrapper of the supervisor and host interface is checked on its own as well.
+SUPHOST := apd_suphost
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F) -f rtl/macro_models/macro_models.f
 	slang --top $(TOP) -f $(RTL_F) -f rtl/macro_models/macro_models.f
+	$(VERILATOR) --lint-only -Wall --top-module $(SUPHOST) rtl/lint/waivers.vlt rtl/lint/suphost.vlt -f $(RTL_F) syn/$(SUPHOST).sv
+	slang --top $(SUPHOST) -f $(RTL_F) syn/$(SUPHOST).sv
 
 # ELABORATION
 elab:
@@ -99,7 +103,8 @@ mutants:
 # ONE TESTBENCH
 ifdef TB
 include dv/tb/$(TB)/build.mk
-# Every unit package is compiled into every testbench, because bound checkers may use them.
+# Every unit package is compiled into every testbench, because bound checkers may use them, and
+# so is the layout wrapper, which a checker bound into apd_top compares with the top's own units.
 # A netlist build (NETLIST set) takes the flattened netlist and the macro models instead, and has
 # no checkers, since the modules that they bind to are flattened away.
 UNIT_FS  := $(filter-out rtl/common/common.f rtl/macro_models/macro_models.f,$(wildcard rtl/*/*.f))
@@ -110,7 +115,8 @@ else
 TB_FILES := $(shell { syn/flist.sh rtl/common/common.f; \
               for f in $(UNIT_FS); do syn/flist.sh $$f | grep '_pkg\.sv$$'; done; \
               for f in $(FLIST); do syn/flist.sh $$f; done; \
-              syn/flist.sh rtl/macro_models/macro_models.f; } | awk '!seen[$$0]++')
+              syn/flist.sh rtl/macro_models/macro_models.f; \
+              realpath syn/apd_suphost.sv; } | awk '!seen[$$0]++')
 CHECKERS := $(wildcard dv/checkers/*.sv)
 endif
 TB_DIR   := $(BUILD)/$(TB)

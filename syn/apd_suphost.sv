@@ -60,7 +60,7 @@ module apd_suphost
       .hostif_supervisor_reacq_cfg(hostif_supervisor_reacq_cfg),
       .chain_supervisor_events    (chain_supervisor_events),
       .symsync_supervisor_hsym    (symsync_chain_hsym),
-      .carrier_supervisor_doppler (carrier_hostif_status.doppler),
+      .carrier_supervisor_doppler (carrier_hostif_status.doppler_avg),
       .supervisor_chain_ctrl      (supervisor_chain_ctrl),
       .supervisor_chain_reacq     (supervisor_chain_reacq),
       .supervisor_hostif_status   (supervisor_hostif_status)
@@ -72,7 +72,7 @@ module apd_suphost
       .rst_n                     (chain_rst_n),
       .carrier_telemetry_lock    (chain_supervisor_events.carrier_lock),
       .carrier_telemetry_metric  (carrier_hostif_status.lock_metric),
-      .carrier_telemetry_doppler (carrier_hostif_status.doppler),
+      .carrier_telemetry_doppler (carrier_hostif_status.doppler_avg),
       .hostif_telemetry_hsym_rate(hostif_symsync_cfg.hsym_rate),
       .codegen_telemetry_replica (codegen_chain_replica),
       .telemetry_hostif_data     (supervisor_hostif_telemetry)
