@@ -36,7 +36,7 @@ endif
 
 # MACROS
 ifneq ($(filter top acq,$(APD_UNIT)),)
-  apd_macros = fakeregfile_128x64 fakeram7_64x21 fakeram7_256x32
+  apd_macros = $(shell cat $(APD_ROOT)/syn/macros.txt)
   export ADDITIONAL_LEFS = $(foreach macro,$(apd_macros),$(PLATFORM_DIR)/lef/$(macro).lef)
   export ADDITIONAL_LIBS = $(foreach macro,$(apd_macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 endif

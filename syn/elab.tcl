@@ -1,7 +1,10 @@
 # Whole-design elaboration: no latch, no combinational loop, no undriven or multiply driven net
 set flow $::env(FLOW_HOME)
-foreach lib [glob $flow/platforms/asap7/lib/NLDM/fakeregfile_*.lib $flow/platforms/asap7/lib/NLDM/fakeram7_*.lib] {
-  yosys read_liberty -lib $lib
+set macro_list [open syn/macros.txt]
+set macros [read $macro_list]
+close $macro_list
+foreach macro $macros {
+  yosys read_liberty -lib $flow/platforms/asap7/lib/NLDM/$macro.lib
 }
 yosys read_slang -f rtl/apd.f --top apd_top
 yosys hierarchy -check -top apd_top

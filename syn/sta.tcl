@@ -9,7 +9,10 @@ foreach pattern {AO OA SIMPLE INVBUF} {
   }
 }
 read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-foreach macro {fakeregfile_128x64 fakeram7_64x21 fakeram7_256x32} {
+set macro_list [open $::env(APD_ROOT)/syn/macros.txt]
+set macros [read $macro_list]
+close $macro_list
+foreach macro $macros {
   read_liberty $lib_dir/$macro.lib
 }
 
