@@ -79,7 +79,7 @@ netlist_test:
 	  $(SYNTH_NETLIST) $(CELL_MODELS) $(shell syn/flist.sh rtl/macro_models/macro_models.f) \
 	  > $(NETLIST_DIR)/iverilog.log 2>&1 || { tail -20 $(NETLIST_DIR)/iverilog.log; exit 1; }
 	vvp -n $(NETLIST_DIR)/reset_x.vvp | tee $(NETLIST_DIR)/reset_x.log
-	tail -1 $(NETLIST_DIR)/reset_x.log | grep -qx PASS
+	grep -xE 'PASS|FAIL' $(NETLIST_DIR)/reset_x.log | tail -1 | grep -qx PASS
 	SYNTH_NETLIST=$(SYNTH_NETLIST) NETLIST_DIR=$(NETLIST_DIR) \
 	  yosys -q -l $(NETLIST_DIR)/yosys.log -c syn/netlist.tcl
 	NETLIST=$(NETLIST_DIR)/apd_top_flat.v TEST_LIST=netlist.txt TEST_TIME_LIMIT=14400 JOBS=2 \
