@@ -102,7 +102,7 @@ OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | Command | What it does |
 |---|---|
 | `make lint test elab formal` | the test command: lint, every test, whole-design elaboration, proofs |
-| `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `rtl/lint/waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the whole design and on the layout wrapper `apd_suphost`, waivers in `rtl/lint/waivers.vlt` and, for the wrapper alone, `rtl/lint/suphost.vlt` |
 | `make test` | builds the testbenches of `dv/tb/` side by side and runs the tests of their `tests.txt` in parallel, the longest first, and prints each test's wall and processor time (also kept in `build/logs/results.txt`) |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make run TB=<tb> TEST=<name>` | one test |
