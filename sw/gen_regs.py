@@ -10,7 +10,8 @@ CONTROL = [
      [("VALUE", 31, 0, "RO", 0x41504431, "Reads 0x41504431")]),
     (0x004, "CTRL", "RW", "Enable, soft reset, snapshot and counter clear",
      [("ENABLE", 0, 0, "RW", 0, "Receiver enable. Clearing it returns the supervisor to IDLE."),
-      ("SOFT_RESET", 1, 1, "W1S", 0, "Writing 1 starts a soft reset. Reads 1 while the chain is held."),
+      ("SOFT_RESET", 1, 1, "W1S", 0,
+       "Writing 1 starts a soft reset. Reads 1 while the chain is held and in the cycle after."),
       ("SNAPSHOT", 2, 2, "W1S", 0, "Writing 1 latches the unit status snapshot. Reads 0."),
       ("COUNT_CLEAR", 3, 3, "W1S", 0, "Writing 1 clears the counters. Reads 0.")]),
     (0x008, "APPLY", "WO", "Copies the shadow set to the active set",
@@ -20,7 +21,7 @@ CONTROL = [
     (0x014, "RX_STATE", "RO", "Receive state and flags",
      [("STATE", 3, 0, "RO", 0, "Supervisor state (doc/supervisor.rst, States)"),
       ("NO_TRANSITION", 4, 4, "RO", 0, "Sticky supervisor flag, SYMBOL_SYNC timed out"),
-      ("CHAIN_RESET", 8, 8, "RO", 1, "The receive chain is in reset")]),
+      ("CHAIN_RESET", 8, 8, "RO", 1, "The receive chain is in reset, or left it in the previous cycle")]),
     (0x018, "RX_EVENTS", "RO", "Live unit levels",
      [("AGC_SETTLED", 0, 0, "RO", 0, "Front end settled"),
       ("PN_LOCK", 1, 1, "RO", 0, "PN hold-in lock"),
@@ -54,7 +55,7 @@ IRQ_CAUSES = [
     ("NO_TRANSITION", "RX_STATE.NO_TRANSITION rises"),
     ("OVERFLOW", "A symbol is dropped because the FIFO is full"),
     ("APPLY_ERROR", "An apply is refused"),
-    ("SEARCH_WRAP", "The search restarts after every code-rate bin and block was searched without a detection"),
+    ("SEARCH_WRAP", "The search passes the last block of the last bin and restarts at bin 0"),
     ("TICK", "The synchronized tick input rises and the snapshot with the telemetry is latched"),
 ]
 
