@@ -479,10 +479,12 @@ Dwell timing
 ~~~~~~~~~~~~
 
 A dwell starts with the first segment that begins after the decision of the
-previous dwell, the end of a slew, or the entry into the state. The code
-generator restarts its code in IDLE, so after a reset or any cycle in IDLE no
-dwell starts until 4096 samples with ``step`` set have been stored. The line
-then holds no chip from before the restart. At 3.08 Mchip/s this takes 0.66 ms.
+previous dwell, the end of a slew, or the entry into the state. A segment whose
+first sample arrives in the cycle of the state entry counts as beginning after
+the entry. The code generator restarts its code in IDLE, so after a reset or
+any cycle in IDLE 4096 samples with ``step`` set are stored before the first
+sample of the first dwell's segment. The line then holds no chip from before
+the restart. At 3.08 Mchip/s this takes 0.66 ms.
 After an advance the wait is 67 such samples. The decision
 comes about 16M + 60 cycles after the last sample of a dwell, so two segments
 pass unused between dwells (0.01 % of a dwell at N = 15,000). If the
@@ -504,12 +506,12 @@ last block the bin advances. The bin offset of bin n is::
     offset(n) = 0, +step, -step, +2 step, -2 step, ...   (n = 0, 1, 2, 3, 4, ...)
 
 with ``step`` = ``bin_step``, so the sign of ``bin_step`` chooses which side is
-searched first. After the last block of the last bin the engine pulses
-``acq_supervisor_search_wrap``, counts the restart in ``wrap_count`` and starts
-again at bin 0. A detection pulses ``acq_supervisor_detect``, stores the peak
-hypothesis as the verify centre, and holds the engine until the supervisor
-changes state. The bin is changed only between search dwells and is held in
-every other state, verify included.
+searched first. After the last block of the last bin, and when a search
+resumes past it, the engine pulses ``acq_supervisor_search_wrap``, counts the
+restart in ``wrap_count`` and starts again at bin 0. A detection pulses
+``acq_supervisor_detect``, stores the peak hypothesis as the verify centre,
+and holds the engine until the supervisor changes state. The bin is changed
+only between search dwells and is held in every other state, verify included.
 
 A search that resumes after a verify with recentres (see below) first delays
 the replica by 4096 less their net delay, when that net delay is positive, so
@@ -524,11 +526,13 @@ search detection, or 0 when ``fast_reacq`` is set. It runs
 back-to-back dwells without moving the code. After each dwell that crosses
 (window maximum above T), the centre moves to that dwell's window peak, since
 residual code Doppler can move the peak by up to half a half-chip per
-dwell. Verify passes when A dwells have crossed and fails as soon as the
-remaining dwells cannot reach A. On a pass the engine delays the replica by the
-target of Code-rate handover below (no request if it is 0), waits for the
-slew to end, and pulses ``acq_supervisor_verified``. On a failure it pulses
-``acq_supervisor_verify_fail``.
+dwell. Verify passes when A of its B dwells have crossed and fails as soon as
+the remaining dwells cannot reach A. A training dwell is not one of the B.
+``verify_a`` = 0 passes at the entry into PN_VERIFY, and
+``verify_b`` < ``verify_a`` fails there. On a pass the engine delays the
+replica by the target of Code-rate handover below (no request if it is 0),
+waits for the slew to end, and pulses ``acq_supervisor_verified``. On a
+failure it pulses ``acq_supervisor_verify_fail``.
 
 After fast reacquisition the centre may not wander far from the stored code
 phase. We keep the distance d of the centre from hypothesis 0, counted as the
@@ -580,8 +584,10 @@ specification:
   coarse drift and the centring on the predicted position with the
   25-hypothesis window are not built. The window stays at five hypotheses and
   follows the latest peak.
-- Without a residual the final slew goes to the latest peak, which is the
-  latest position except when that dwell's maximum lay on a window edge.
+- When no residual is formed (fewer than two positions at least NM apart)
+  the final slew goes to the latest peak, which is the latest position except
+  when that dwell's maximum lay on a window edge. A residual of 0 slews to the
+  latest position.
 - Every other rule is built. Positions are taken from verify dwells that
   cross with the maximum off the window edges, carry the net delay of the
   recentre slews, and are unwrapped modulo 2P for a code of at most 2048
