@@ -315,16 +315,17 @@ CARRIER_VERIFY for a cycle.
 A lock indication is checked at each half-symbol strobe in the states that watch it (see the
 state table). PN lock is watched from the cycle after the entry into CODE_PULLIN, because
 acquisition raises it in that cycle. Evaluation intervals of ``eval_len`` strobes start with the
-first strobe in a watching state. An interval counts as missing when the lock was clear at all
-strobes in it, and ``dropout_count`` missing intervals in a row make a dropout. A dropout is
-declared at the strobe that ends the last of those intervals, and the state changes in the next
-cycle. When several locks drop together, the earliest state wins (PN before carrier before
-symbol).
+first strobe in a watching state and run on across a state change while the lock stays watched.
+They start again after any cycle in which the lock is not watched. An interval counts as missing
+when the lock was clear at all strobes in it, and ``dropout_count`` missing intervals in a row
+make a dropout. A dropout is declared at the strobe that ends the last of those intervals, and
+the state changes in the next cycle. When several locks drop together, the earliest state wins
+(PN before carrier before symbol).
 
 A lock that is clear from one strobe on is therefore lost after at least ``dropout_count`` x
 ``eval_len`` and at most (``dropout_count`` + 1) x ``eval_len`` - 1 strobes. A value of 0 in
-either field behaves as 1. A shorter ``eval_len`` applied in mid-interval ends that interval at
-the next strobe.
+either field behaves as 1. An interval ends at the first strobe at which it holds ``eval_len``
+strobes, so a shorter ``eval_len`` ends an interval that is already that long at the next strobe.
 
 Lock hold
 ---------
