@@ -139,7 +139,8 @@ supervisor goes from IDLE to AGC_SETTLE and acquisition restarts from the beginn
      - Low, every cause and enable cleared
      - Unchanged. Lock changes caused by the soft reset set no cause.
    * - ``tick``
-     - Ignored
+     - Ignored. A ``tick`` that is high when ``rst_n`` is released counts as a rising edge after
+       the release, so it sets ``TICK`` and takes a snapshot.
      - Takes effect as usual
 
 ``rst_n`` reaches the host interface and the chain through two-flop reset synchronizers. After
