@@ -382,7 +382,8 @@ in the same direction if verification fails. After reset and below
 CARRIER_SWEEP, S is zero and the direction is up.
 
 On every entry into CARRIER_SWEEP the next update folds the loop into the
-sweep (S becomes S + (V1 >>> 24)) and clears V1 and V2. After a carrier loss
+sweep (S becomes S + (V1 >>> 24)), clears V1 and V2, and takes no sweep step.
+Steps resume at the next update. After a carrier loss
 the sweep therefore restarts from the last tracked frequency. A failed
 verification clears V1 and V2 without the fold, so the sweep resumes where it
 stopped and not where the pull-in loop wandered during the verify dump.
