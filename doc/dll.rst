@@ -286,8 +286,8 @@ the first gear starts, 2% at higher C/N0 and 17% at
 other symbol rates H follows the integral shift and stays near 150 to 200 ms.
 The count c is cleared only in the off mode, so after a carrier loss and
 relock the ladder starts again from gear 1, and no second wide start is made.
-The gains of an update are taken at its close. Aiding engages and folds by mode, as described below, whatever
-the gear.
+The gains and ``aid_ratio`` of an update are taken at its close. Aiding
+engages and folds by mode, as described below, whatever the gear.
 
 Aiding
 ~~~~~~
