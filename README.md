@@ -232,6 +232,13 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   that bound. Three of the eight (`track.track_handover_2khz_low`, `_13khz_high`,
   `_40khz_low`, xfail) reach CARRIER_TRACK with no hold-in miss but exceed the bench's 0.2 chip
   code-error limit in one 10 ms block (0.238 to 0.264 chip).
+- `track.track_design_point_2khz` (xfail) starts at 48.3 dB-Hz in the right bin, 2.9 chip/s off,
+  and holds 0.251 chip of code error in its worst 10 ms block against 0.2. The cause has not been
+  traced.
+- `dll_smoke.pullin_48dbhz_late_43` (release, xfail) passed at commit 1403017, with a mean code
+  error of -0.093 chip in its last 20 ms window against 0.1 and a largest window mean of
+  0.214 chip against 0.25. The 20 ms means wander by about 0.1 chip on the pull gains (Code
+  tracking loop, Pull-in from the neighbouring bin), so this seed stays close to the limit.
 - `track.track_sweep_reversal_48` (xfail) passed before this release. With the Costas error
   clamp the pull-in path changed, and seed 8 now holds 0.234 chip of code error in one 10 ms
   block against 0.2. Seed 9 passes with and without the clamp.
@@ -282,6 +289,10 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   xfail). The antenna switch at 51.3 dB-Hz drops carrier lock and returns to DATA_VALID, and
   the loop gain is back within 10 % only after 13 to 14.5 ms against the 9.5 ms the test uses
   as its limit (`top_link.link_antenna_switch`, xfail).
+- `top_link.link_antenna_switch_reset` (release, xfail) makes the same switch on the register
+  reset values. At commit 1403017 the loop gain was back within 10 % only after 33.75 ms against
+  9.5 ms, PN lock was lost 92.5 ms after the switch, and the chain was still in CODE_PULLIN
+  600 ms after it, where the test stops waiting for DATA_VALID. The cause has not been traced.
 - The Doppler bound of the Costas error clamp (9.40 kHz per update with the pull-in gains) is
   computed, and no test loses the signal in track to measure it.
 - Telemetry at 48.3 dB-Hz reads C/N0 and Es/N0 0.92 dB low after the bias table, against the
