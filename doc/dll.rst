@@ -667,9 +667,10 @@ Seed  Start  Largest window mean after the first     Last window (0.28 to 0.3 s)
 
 Every window bound is met. After the wide start the 20 ms means still wander
 by about 0.1 chip on the pull gains, whose own damping is 0.48 at this C/N0,
-so the bound at 0.3 s is missed by seed 43 (``pullin_48dbhz_late_43``,
-release, xfail). Two other forms of the rule were run on the same cases before
-this one was chosen.
+so the bound at 0.3 s was missed by seed 43 on the RTL of this table. With the
+present code loop ``pullin_48dbhz_late_43`` passes, with a largest window mean
+of 0.214 chip and a last window of -0.093 chip. Two other forms of the rule
+were run on the same cases before this one was chosen.
 
 =====================================================  ============  ===============================================
 Rule                                                   Runs passing  Failures

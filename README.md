@@ -235,10 +235,11 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
 - `track.track_design_point_2khz` (xfail) starts at 48.3 dB-Hz in the right bin, 2.9 chip/s off,
   and holds 0.251 chip of code error in its worst 10 ms block against 0.2. The cause has not been
   traced.
-- `dll_smoke.pullin_48dbhz_late_43` (release, xfail) passed at commit 1403017, with a mean code
-  error of -0.093 chip in its last 20 ms window against 0.1 and a largest window mean of
-  0.214 chip against 0.25. The 20 ms means wander by about 0.1 chip on the pull gains (Code
-  tracking loop, Pull-in from the neighbouring bin), so this seed stays close to the limit.
+- `dll_smoke.pullin_48dbhz_late_43` (release) passes at commit 1403017 with little margin: a
+  mean code error of -0.093 chip in its last 20 ms window against 0.1, and a largest window mean
+  of 0.214 chip against 0.25. The 20 ms means wander by about 0.1 chip on the pull gains (Code
+  tracking loop, Pull-in from the neighbouring bin), so this seed can fail again after a change
+  to the loop. It no longer carries the xfail mark.
 - `track.track_sweep_reversal_48` (xfail) passed before this release. With the Costas error
   clamp the pull-in path changed, and seed 8 now holds 0.234 chip of code error in one 10 ms
   block against 0.2. Seed 9 passes with and without the clamp.
