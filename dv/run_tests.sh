@@ -60,6 +60,11 @@ for tb in "${tbs[@]}"; do
   done < "dv/tb/$tb/$list_name"
 done
 
+if [[ ! -s $jobfile ]]; then
+  echo "no test found"
+  exit 1
+fi
+
 # Long statistics runs start first, so that they overlap the short tests.
 sort -s -k1,1n "$jobfile" | cut -d' ' -f2- > "$jobfile.sorted"
 mv "$jobfile.sorted" "$jobfile"
@@ -88,7 +93,7 @@ export -f run_one
 # Processor time is kept beside wall time, because on a shared machine only it compares across runs.
 results="$build/logs/results.txt"
 run_start=$(date +%s)
-xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$limit" < "$jobfile" > "$results"
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${@:5}"' "$build" "$limit" < "$jobfile" > "$results"
 
 # SUMMARY
 passed=0; failed=0; known=0
