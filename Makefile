@@ -7,7 +7,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 TOP       := apd_top
 RTL_F     := rtl/apd.f
 
-.PHONY: all lint test elab formal synth netlist_test pnr tb run mutants release coverage clean
+.PHONY: all lint test elab formal synth netlist_test pnr pnr_sta tb run mutants release coverage clean
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ pnr:
 	mkdir -p $(PNR_DIR)
 	{ syn/flist.sh $(RTL_F); realpath syn/apd_suphost.sv; } > $(PNR_DIR)/synth_files.txt
 	$(PNR_FLOW) finish
+	$(MAKE) pnr_sta
+
+# Times a routed unit in PNR_DIR again with the present syn/constraints.sdc and checks it
+pnr_sta:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_apd_sta
 	python3 syn/pnr_report.py $(PNR_DIR) $(UNIT)
 

@@ -1,6 +1,9 @@
 # Timing per corner, area and clock skew of the routed block
+# The block is timed against the repository's constraints, not the copy that the flow carried
+# through its steps, so a routed block can be signed off again after the constraints change.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/7_apd_signoff.sdc
+load_design 6_final.odb 7_apd_signoff.sdc
 set_propagated_clock [all_clocks]
 
 # Without the extracted parasitics the figures would be estimates, so a missing file fails.
