@@ -63,16 +63,29 @@ period), for inputs and outputs alike, and the clock uncertainty is 50 ps for
 setup and hold. At a unit boundary the neighbours are flops on the same clock,
 so these delays are a budget for the wiring between units.
 
+In a unit layout the port delays count from the clock at a register clock
+pin of the unit (``-reference_pin``), because in the assembled design the
+neighbour's flops sit at the same insertion delay once the top-level clock tree
+balances the units. Delays counted from the clock pin of the unit would make the
+receiving unit absorb its whole insertion delay (about 160 ps at WC) on every
+input, which in ``suphost`` needs more hold buffers than the flow may insert
+(RSZ-0060). The whole design (``make synth``) counts from the clock pin.
+
 The minimum delays split one hold path between the two units that it joins.
 Every input has a minimum delay of 30 ps, so a unit must meet hold when its
-inputs change 30 ps after the edge. Every output has a minimum delay of
--30 ps, so a unit must hold its outputs until 30 ps (plus the uncertainty)
-after the edge. A path that crosses a boundary is then checked in full, half
-in each unit, with no margin assumed for the wiring. 30 ps lies below the
-fastest clock-to-output of an ASAP7 flop at BC (33.8 ps for ``DFFHQNx1`` at
+inputs change 30 ps after the edge. STA adds the 50 ps uncertainty to every
+hold check, so every output has a minimum delay of 50 - 30 = +20 ps, which
+requires the unit to hold its outputs until 30 ps after the edge. A path that
+crosses a boundary is then checked in full, half in each unit, with the
+uncertainty counted once and no margin assumed for the wiring. 30 ps lies below
+the fastest clock-to-output of an ASAP7 flop at BC (33.8 ps for ``DFFHQNx1`` at
 its lightest load). The same figures are the port timing of ``apd_top``
-(doc/interface.rst, Clocking). This relies on the top-level clock tree
-delivering the edge to every unit within the clock uncertainty.
+(doc/interface.rst, Clocking).
+
+``syn/pnr_sta.tcl`` times the routed block against the repository's
+``syn/constraints.sdc``, not against the copy that the flow carried through its
+steps, and ``make pnr_sta UNIT=<unit> PNR_DIR=<folder>`` repeats only that step
+on a routed unit.
 
 Two exceptions exist, each with a reason:
 
