@@ -108,7 +108,7 @@ Port timing at ``apd_top``             Value
 Input valid after the edge             at most 900 ps (input delay, maximum)
 Input held after the edge              at least 30 ps (input delay, minimum)
 Output valid before the next edge      at least 900 ps (output delay, maximum)
-Output held after the edge             at least 30 ps (output delay, minimum +20 ps plus the uncertainty)
+Output held after the edge             at least 30 ps (output delay minimum +20 ps, as STA adds the uncertainty)
 Clock uncertainty, setup and hold      50 ps
 ====================================== ==============================================
 
