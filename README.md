@@ -326,6 +326,23 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   hypotheses of a block and has no model-checked bench.
 - The acquisition engine is more than twice its area estimate of 75,000 to 85,000 cells
   (180,370 cells, of which the correlators take 64,422 and the code line 51,025).
+- The acquisition engine offers a segment with its load tag while a slew is still in flight,
+  although no dwell can start then, so a segment that begins in the cycle after the code
+  generator's busy falls could carry a load tag with no dwell started (found by reading the
+  RTL, not probed). No test reaches that cycle.
+- The 36-bit saturation of the bin offset is not tested, and the acquisition bench does not
+  model it, so a case with a very large `bin_step` would stop in the bench.
+- The carrier specification does not say whether a long dump whose last product meets a state
+  change in the cycle after its last strobe (a PN dropout declared at that strobe) counts as
+  completed, nor whether a monitor dump applies the false-lock check. The carrier bench does
+  not cover either case, and its lock model does not cover the short dumps.
+- In `apd_dll_filter` the hold count saturates at the hold end (2H) of the settings in force
+  at each commit, while the code loop specification counts every update since the off mode.
+  An apply of larger pull gains in track after the count has saturated therefore holds the
+  pull gains longer than specified (found by reading the RTL, not run). The code-loop checker
+  copies the saturation, so it cannot catch this.
+- The supervisor proofs hold `eval_len` and `dropout_count` constant, so a dropout-field apply
+  in mid-interval is checked in simulation only (`top_link.link_dropout_apply_*`).
 - A resumed search does not take back a net advance of the long-code recentre, so up to 64
   hypotheses are searched twice.
 - After a `chip_rate` change in IDLE or AGC_SETTLE the shaped-prompt fraction can be stale for
