@@ -99,66 +99,53 @@ Two exceptions exist, each with a reason:
 Results
 -------
 
-The figures of the next table come from ``syn/pnr_report.py`` at the end
-of ``make pnr`` with ``JOBS=4``. Slack and skew are in picoseconds, and the clock
-skew is the latency difference of the worst setup pair less reconvergence
-pessimism, without the 50 ps uncertainty. Run time is the sum of the flow
-steps, and memory is the largest peak of any step. Run times vary with the load
-of the shared machine.
+The figures of the next tables come from ``syn/pnr_report.py`` at the end of
+``make pnr`` with ``JOBS=3``, on the RTL and constraints of commit 451b119.
+Slack and skew are in picoseconds, and the clock skew is the latency difference
+of the worst setup pair less reconvergence pessimism, without the 50 ps
+uncertainty. Run time is the sum of the flow steps, and memory is the largest
+peak of any step. Run times vary with the load of the shared machine, which ran
+three layouts at a time.
 
-========================= ========================== ====================== ==========================
-Figure                    frontend                   dll                    codegen
-========================= ========================== ====================== ==========================
-Make target               ``make pnr UNIT=frontend`` ``make pnr UNIT=dll``  ``make pnr UNIT=codegen``
-Commit                    290784b                    620c1f7                759ecc1
-Cells after layout        22,354                     13,318                 8,248
-Area                      2,859 um²                  1,649 um²              1,012 um²
-Utilization               44.0 %                     44.0 %                 47.0 %
-Setup WNS / TNS, WC       +740.7 / 0                 +275.2 / 0             +460.1 / 0
-Hold WNS / TNS, WC        +30.5 / 0                  +38.7 / 0              +39.1 / 0
-Setup WNS / TNS, BC       +1,466.0 / 0               +1,262.4 / 0           +1,313.3 / 0
-Hold WNS / TNS, BC        -5.3 / -329.7 (miss)       +5.6 / 0               +6.0 / 0
-Clock skew, WC / BC       22.7 / 14.2                20.9 / 12.8            19.3 / 12.7
-Router DRC violations     0                          0                      0
-Global routing overflow   0                          0                      0
-Run time                  82 min                     20 min                 9 min
-Peak memory               6.8 GB                     4.6 GB                 3.3 GB
-Result                    hold miss at BC            every target met       every target met
-========================= ========================== ====================== ==========================
+======================= ================ ================ ================ ================
+Figure                  frontend         codegen          dll              carrier
+======================= ================ ================ ================ ================
+Cells after layout      23,643           11,437           13,364           34,462
+Area                    2,953 um²        1,405 um²        1,653 um²        4,215 um²
+Utilization             45.0 %           46.0 %           44.0 %           44.0 %
+Setup WNS / TNS, WC     +625.6 / 0       +376.5 / 0       +134.7 / 0       +391.8 / 0
+Hold WNS / TNS, WC      +32.0 / 0        +44.0 / 0        +43.1 / 0        +14.2 / 0
+Setup WNS / TNS, BC     +1,391.6 / 0     +1,292.5 / 0     +1,175.5 / 0     +1,278.3 / 0
+Hold WNS / TNS, BC      +3.4 / 0         +5.2 / 0         +5.0 / 0         +3.1 / 0
+Clock skew, WC / BC     23.9 / 14.8      16.6 / 11.9      23.7 / 12.7      25.6 / 20.5
+Router DRC violations   0                0                0                0
+Global routing overflow 0                0                0                0
+Run time                82 min           45 min           44 min           112 min
+Peak memory             6.9 GB           3.8 GB           4.2 GB           9.7 GB
+Result                  every target met every target met every target met every target met
+======================= ================ ================ ================ ================
 
-The code loop and the code generator were laid out on RTL from before the handover load of the
-code loop and the coast mean of the code generator. Those changes have not been laid out.
+======================= ================
+Figure                  suphost
+======================= ================
+Cells after layout      31,173
+Area                    3,897 um²
+Utilization             48.0 %
+Setup WNS / TNS, WC     +593.3 / 0
+Hold WNS / TNS, WC      +14.9 / 0
+Setup WNS / TNS, BC     +1,069.4 / 0
+Hold WNS / TNS, BC      +1.1 / 0
+Clock skew, WC / BC     32.0 / 21.0
+Router DRC violations   0
+Global routing overflow 0
+Run time                124 min
+Peak memory             9.0 GB
+Result                  every target met
+======================= ================
 
-The front end meets setup with 740 ps to spare at WC, and every net is routed
-without a violation. It misses hold at BC by 5.3 ps. The worst paths are short
-flop-to-flop paths inside the second halfband (``acc_re_q`` to
-``halfband_stage_sample_q``).
-The flow had repaired hold to zero slack on estimated parasitics after global
-routing, and the extracted parasitics after detailed routing moved those paths
-by a few picoseconds. We therefore repair hold with a 10 ps margin
-(``HOLD_SLACK_MARGIN``), and the code loop, the first unit laid out with it,
-meets every target. A 20 ps margin was tried first on the code generator,
-where hold repair reached +13.6 ps and then stopped at the flow's buffer limit
-(RSZ-0060) during clock tree synthesis, so no figures exist for that attempt.
-
-Every unit also has positive setup slack at WC before placement, with ideal
-clocks, so no long path was found in any unit. These figures come from the
-flow's synthesis step with this config (the synthesis half of ``make pnr``),
-with the netlist then read into OpenSTA with ``syn/constraints.sdc`` by hand,
-outside any make target:
-
-=========== ================= ================
-Unit        Cells (synthesis) Setup slack (ps)
-=========== ================= ================
-codegen     6,421             +729.9
-dll         11,590            +450.0
-frontend    19,570            +781.5
-suphost     21,723            +985.1
-symsync     28,259            +449.2
-carrier     29,146            +779.5
-acq (32)    30,469            +870.6
-acq (64)    48,171            +1,009.6
-=========== ================= ================
+Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because the flow
+repairs it on estimated parasitics and the extracted parasitics after detailed
+routing move fast-corner hold by a few picoseconds.
 
 The acquisition engine is laid out with 32 correlators (two groups). The
 64-correlator build has 48,171 cells, and at the memory we measured for the

@@ -150,10 +150,10 @@ Synthesis figures are before placement, with ideal clocks and no wire delay.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Tests | 232 in 15 testbenches pass, and 19 listed known issues run; 8,299 s of test processor time | `make test` |
-| CI time | 38 min 47 s for the whole `.ci/run` of commit 7ff9ead in a clean clone with an empty HOME, on 8 cores shared with a layout run for its first 24 minutes and with release runs for its first 9; mutants 100 s. From 8,299 s of test processor time and about 3,500 s for builds, coverage and mutants, about 25 to 30 minutes on 8 free cores and 100 minutes on 2 | `.ci/run` |
-| Line and branch coverage of rtl/, 116 tests | lines 4,863 of 4,903 (99.2 %), branches 1,253 of 1,299 (96.5 %), lowest unit carrier at 96.7 % and 91.1 %; 72 of 72 cover points hit; 9 exclusions with reasons | `make coverage` |
-| Mutants | 40 rows: 38 killed, m03 and m33 waived with their reasons, 100 s on 8 jobs; m39, m40 and m42 are killed by checks added in this release (a bound assertion each for m39 and m42, and the first held update of the Doppler mean in the carrier bench for m40) | `make mutants` |
+| Tests | 248 in 15 testbenches pass, and 19 listed known issues run; 13,185 s of test processor time on a machine shared with three layout runs | `make test` |
+| CI time | 151 min 55 s for the whole `.ci/run` of commit 99c7898 in a clean clone with an empty HOME, on 8 cores shared with three layout runs and a netlist build, with the run paused for about 20 minutes to keep the layouts in memory; mutants 516 s. The time on 8 free cores was not measured for this release (known issue) | `.ci/run` |
+| Line and branch coverage of rtl/, 116 tests | lines 4,890 of 4,930 (99.2 %), branches 1,262 of 1,307 (96.6 %), lowest unit carrier at 96.7 % and 91.7 %; 72 of 72 cover points hit; 9 exclusions with reasons | `make coverage` |
+| Mutants | 40 rows: 38 killed, m03 and m33 waived with their reasons, 516 s on 8 jobs of a shared machine | `make mutants` |
 | False alarms per dwell, noise only, from the first dwell after each enable | 0.310 (95 % interval 0.288 to 0.333) at a programmed 0.30 over 1,600 dwells, 0.101 (0.094 to 0.109) at 0.10 over 6,000 dwells (limits ±20 %), commit 97955d3; `false_alarm_30` gave 0.3100 again with the rebuilt code line and segment buffer | `make release` (`acq_stats.false_alarm_30`, `false_alarm_10`) |
 | False alarms per dwell at N = 15,000, double-precision model, noise only, 2,598 dwells | 0.102 (0.091 to 0.115) at 0.10, 0.035 (0.029 to 0.043) at 0.03, 0.010 (0.007 to 0.015) at 0.01; the engine run `false_alarm_design_point` has not run | model runs of `acq_stats` (doc/acq.rst) |
 | Detection per dwell at 48.3 dB-Hz, M = 50 near the frozen offset, 60 kHz, half a bin of code Doppler | engine 0.469 over 64 dwells, model 0.446 over 1,000, commit 97955d3; decisions differ in 2 of 64 paired dwells, and in 3 of 50 in the first share of the 300-dwell run, so the difference is bounded only to 9.5 points (target 5, known issue) | `make release` (`acq_stats.detect_paired`, `detect_paired_share_1`) |
@@ -193,22 +193,21 @@ Synthesis figures are before placement, with ideal clocks and no wire delay.
 
 `make pnr` lays out one unit at a time (doc/layout.rst). The whole design, about 305,000 cells
 after synthesis, cannot be routed flat on a 24 GiB machine, since a 60,000-cell ASAP7 block
-already needs about 18 GB. The acquisition engine is laid out at 32 correlators (30,469 cells),
-the largest reduced size whose routing fits in the memory of one layout run. Slack is in ps at
-3.0 ns, WC then BC, and TNS is zero where no figure is given. Every unit has positive setup slack
-at WC after synthesis with ideal clocks (codegen +729.9, dll +450.0, frontend +781.5, suphost
-+985.1, symsync +449.2, carrier +779.5, acquisition engine at 32 correlators +870.6 ps), read by
-hand from the synthesis half of `make pnr` into OpenSTA, so no long path is known in any unit.
-The code loop and code generator were laid out on RTL from before this release's changes to
-those units, and the units changed since have not been laid out again.
+already needs about 18 GB. The acquisition engine is laid out at 32 correlators, the largest
+reduced size whose routing fits in the memory of one layout run. Every unit below was laid out
+on the RTL of commit 451b119, with the port timing of doc/interface.rst (Clocking), which
+splits each hold path that crosses a unit boundary between the two units. Slack is in ps at
+3.0 ns, WC then BC, and every TNS is zero.
 
-| Unit | RTL commit | Cells, area, utilization | Setup WNS | Hold WNS | DRC | Result | Measured by |
-|---|---|---|---|---|---|---|---|
-| Code loop (`dll`) | 620c1f7, before the handover load | 13,318 cells, 1,649 µm², 44.0 % | +275.2 / +1,262.4 | +38.7 / +5.6 | 0 | met | `make pnr UNIT=dll` |
-| Code generator (`codegen`) | 759ecc1, before the coast mean | 8,248 cells, 1,012 µm², 47.0 % | +460.1 / +1,313.3 | +39.1 / +6.0 | 0 | met | `make pnr UNIT=codegen` |
-| Front end (`frontend`) | 290784b | 22,354 cells, 2,859 µm², 44.0 % | +740.7 / +1,466.0 | +30.5 / -5.3 (TNS -329.7) | 0 | hold missed at BC | `make pnr UNIT=frontend` |
-| Supervisor, telemetry and host interface (`suphost`) | 759ecc1 | | | | | stopped in detailed routing after 49 min (peak 10.4 GB) to leave the machine to the CI run | `make pnr UNIT=suphost` |
-| Symbol synchronizer, carrier recovery, acquisition engine at 32 correlators, front end with the 10 ps hold margin | | | | | | not run | `make pnr` |
+| Unit | Cells, area, utilization | Setup WNS | Hold WNS | DRC | Result | Measured by |
+|---|---|---|---|---|---|---|
+| Front end (`frontend`) | 23,643 cells, 2,953 µm², 45.0 % | +625.6 / +1,391.6 | +32.0 / +3.4 | 0 | met | `make pnr UNIT=frontend` |
+| Code generator (`codegen`) | 11,437 cells, 1,405 µm², 46.0 % | +376.5 / +1,292.5 | +44.0 / +5.2 | 0 | met | `make pnr UNIT=codegen` |
+| Code loop (`dll`) | 13,364 cells, 1,653 µm², 44.0 % | +134.7 / +1,175.5 | +43.1 / +5.0 | 0 | met | `make pnr UNIT=dll` |
+| Carrier recovery (`carrier`) | 34,462 cells, 4,215 µm², 44.0 % | +391.8 / +1,278.3 | +14.2 / +3.1 | 0 | met | `make pnr UNIT=carrier` |
+| Supervisor, telemetry and host interface (`suphost`) | 31,173 cells, 3,897 µm², 48.0 % | +593.3 / +1,069.4 | +14.9 / +1.1 | 0 | met | `make pnr UNIT=suphost` |
+| Symbol synchronizer (`symsync`) | | | | | routing not finished when this release was cut | `make pnr UNIT=symsync` |
+| Acquisition engine at 32 correlators (`acq`) | | | | | routing not finished when this release was cut | `make pnr UNIT=acq PNR_PARAMS="AcqCorrelators 32"` |
 
 ## Known issues
 
