@@ -33,7 +33,8 @@ make target measured each one, and the known issues at the end give every target
 or not yet measured, with its reason. The release does not yet meet every release criterion of
 the requirements. The acquisition design point has not been shown to reach DATA_VALID in every
 release run, the symbol-error limit is missed at 5 Mchip/s, parts of the code-rate handover are
-not built, layout has closed for the code loop and the code generator only, and after a
+not built, the layouts of the symbol synchronizer and the acquisition engine had not finished
+when this release was cut, and after a
 half-symbol slip the symbol synchronizer can deliver wrong symbols for up to 1.25 ambiguity
 blocks before it leaves DATA_VALID.
 
@@ -309,10 +310,18 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   to 1.25 blocks otherwise, before it leaves DATA_VALID.
 - `track.track_sweep_full_48` (release) locked at -49.2 kHz and held at commit 97955d3, but
   failed its code-error check with 0.268 chip in one 10 ms block against 0.2.
-- Layout has closed for the code generator and the code loop only (Layout results). The front
-  end misses hold at BC by 5.3 ps, and its second attempt with a 10 ps hold-repair margin had
-  not finished. The whole design with the units as hard macros was not attempted, because not
-  every unit has closed. No KLayout DRC or LVS was run.
+- The layouts of the symbol synchronizer and of the 32-correlator acquisition engine on the
+  final port budget had not finished routing when this release was cut (Layout results), so
+  neither counts as closed. Both ran beside two other layouts on the 24 GiB machine and were
+  paused or restarted to keep the runs in memory. The whole design with the units as hard
+  macros was not attempted, because not every unit has closed. No KLayout DRC or LVS was run.
+- The port budget assumes that the top-level clock tree delivers the edge to every unit's flops
+  within the 50 ps clock uncertainty, as the whole design with the units as hard macros has
+  not been built to show it.
+- `.ci/run` was timed only on a machine shared with three layout runs (151 min 55 s). Its test
+  processor time grew from 8,299 s to 13,185 s, partly from the shared machine and partly from
+  the comparison copy of the supervisor and host interface that every top-level test now
+  simulates, so it may exceed the 30 minutes on 8 free cores that the project aims at.
 - The Verilator part of `make netlist_test` has not completed. Yosys flattened the
   321,000-cell netlist in 470 s (3.8 GB) and the Verilator front end took 9.4 processor-minutes
   and 8.5 GB, but the 496 MB C++ model did not finish compiling. The reset, APB, interrupt and
