@@ -125,44 +125,46 @@ Peak memory             6.9 GB           3.8 GB           4.2 GB           9.7 G
 Result                  every target met every target met every target met every target met
 ======================= ================ ================ ================ ================
 
-======================= ================
-Figure                  suphost
-======================= ================
-Cells after layout      31,173
-Area                    3,897 um²
-Utilization             48.0 %
-Setup WNS / TNS, WC     +593.3 / 0
-Hold WNS / TNS, WC      +14.9 / 0
-Setup WNS / TNS, BC     +1,069.4 / 0
-Hold WNS / TNS, BC      +1.1 / 0
-Clock skew, WC / BC     32.0 / 21.0
-Router DRC violations   0
-Global routing overflow 0
-Run time                124 min
-Peak memory             9.0 GB
-Result                  every target met
-======================= ================
+======================= ================ =================
+Figure                  suphost          acq (32)
+======================= ================ =================
+Cells after layout      31,173           48,941
+Area                    3,897 um²        6,881 um²
+Utilization             48.0 %           46.0 %
+Setup WNS / TNS, WC     +593.3 / 0       +659.7 / 0
+Hold WNS / TNS, WC      +14.9 / 0        +52.9 / 0
+Setup WNS / TNS, BC     +1,069.4 / 0     +936.4 / 0
+Hold WNS / TNS, BC      +1.1 / 0         -6.6 / -22.4
+Clock skew, WC / BC     32.0 / 21.0      72.2 / 33.8
+Router DRC violations   0                0
+Global routing overflow 0                0
+Run time                124 min          149 min
+Peak memory             9.0 GB           13.3 GB
+Result                  every target met hold missed at BC
+======================= ================ =================
 
 Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because the flow
 repairs it on estimated parasitics and the extracted parasitics after detailed
 routing move fast-corner hold by a few picoseconds.
 
-The acquisition engine is laid out with 32 correlators (two groups). The
-64-correlator build has 48,171 cells, and at the memory we measured for the
-front end (6.8 GB for 22,000 cells) we estimate about 15 GB to route it, well
-past the 10 GB that one layout run may take on our machines. The 32-correlator
-build (30,469 cells) comes to about 10 GB by the same estimate, so it is the
-largest reduced size that fits. The full engine (about 195,000 cells) is out
-of reach for the same reason.
+The acquisition engine is laid out with 32 correlators (two groups). Its
+routing peaked at 13.3 GB, so the 64-correlator build (48,171 cells after
+synthesis) would need about twice that and does not fit on our machines, and
+the full engine (about 195,000 cells) is out of reach for the same reason.
+
+The 32-correlator engine misses hold at BC by 6.6 ps (TNS -22.4 ps) on a few
+paths from the segment-buffer index flops to the address pins of a
+``fakeram7_64x21`` macro. The macro's clock pin sits 29 ps later in the clock
+tree than the launching flop and the macro asks for 50 ps of hold. Hold repair
+had left these paths at the 10 ps margin on estimated parasitics, and the
+extracted parasitics of the routed block moved them by about 17 ps.
 
 What was not run
 ----------------
 
-- The layout of the supervisor with host interface was stopped in detailed
-  routing after 49 minutes (peak 10.4 GB) to leave the machine to a CI run. The
-  second front-end attempt with the hold margin, and the layouts of the symbol
-  synchronizer, carrier recovery and the 32-correlator acquisition engine, have
-  not run. None of them counts as closed.
+- The layout of the symbol synchronizer on the final port budget had not
+  finished routing when this release was cut. It ran beside other layouts and
+  was paused and restarted to keep the runs within memory.
 - The whole design with the units as hard macros (the flow's hierarchical
   block support) was not attempted, because not every unit has closed.
 - No KLayout DRC or LVS was run. The figures above are those of the router
