@@ -125,23 +125,23 @@ Peak memory             6.9 GB           3.8 GB           4.2 GB           9.7 G
 Result                  every target met every target met every target met every target met
 ======================= ================ ================ ================ ================
 
-======================= ================ =================
-Figure                  suphost          acq (32)
-======================= ================ =================
-Cells after layout      31,173           48,941
-Area                    3,897 um²        6,881 um²
-Utilization             48.0 %           46.0 %
-Setup WNS / TNS, WC     +593.3 / 0       +659.7 / 0
-Hold WNS / TNS, WC      +14.9 / 0        +52.9 / 0
-Setup WNS / TNS, BC     +1,069.4 / 0     +936.4 / 0
-Hold WNS / TNS, BC      +1.1 / 0         -6.6 / -22.4
-Clock skew, WC / BC     32.0 / 21.0      72.2 / 33.8
-Router DRC violations   0                0
-Global routing overflow 0                0
-Run time                124 min          149 min
-Peak memory             9.0 GB           13.3 GB
-Result                  every target met hold missed at BC
-======================= ================ =================
+======================= ================ ================ =================
+Figure                  symsync          suphost          acq (32)
+======================= ================ ================ =================
+Cells after layout      32,521           31,173           48,941
+Area                    4,028 um²        3,897 um²        6,881 um²
+Utilization             43.0 %           48.0 %           46.0 %
+Setup WNS / TNS, WC     +255.6 / 0       +593.3 / 0       +659.7 / 0
+Hold WNS / TNS, WC      +13.8 / 0        +14.9 / 0        +52.9 / 0
+Setup WNS / TNS, BC     +950.0 / 0       +1,069.4 / 0     +936.4 / 0
+Hold WNS / TNS, BC      +3.2 / 0         +1.1 / 0         -6.6 / -22.4
+Clock skew, WC / BC     23.7 / 15.2      32.0 / 21.0      72.2 / 33.8
+Router DRC violations   0                0                0
+Global routing overflow 0                0                0
+Run time                94 min           124 min          149 min
+Peak memory             9.2 GB           9.0 GB           13.3 GB
+Result                  every target met every target met hold missed at BC
+======================= ================ ================ =================
 
 Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because the flow
 repairs it on estimated parasitics and the extracted parasitics after detailed
@@ -162,10 +162,8 @@ extracted parasitics of the routed block moved them by about 17 ps.
 What was not run
 ----------------
 
-- The layout of the symbol synchronizer on the final port budget had not
-  finished routing when this release was cut. It ran beside other layouts and
-  was paused and restarted to keep the runs within memory.
 - The whole design with the units as hard macros (the flow's hierarchical
-  block support) was not attempted, because not every unit has closed.
+  block support) was not attempted, because the acquisition engine has not
+  closed.
 - No KLayout DRC or LVS was run. The figures above are those of the router
   and of OpenSTA with extracted parasitics.

@@ -33,8 +33,8 @@ make target measured each one, and the known issues at the end give every target
 or not yet measured, with its reason. The release does not yet meet every release criterion of
 the requirements. The acquisition design point has not been shown to reach DATA_VALID in every
 release run, the symbol-error limit is missed at 5 Mchip/s, parts of the code-rate handover are
-not built, the 32-correlator acquisition engine misses hold at BC by 6.6 ps, the layout of
-the symbol synchronizer had not finished when this release was cut, and after a
+not built, the 32-correlator acquisition engine misses hold at BC by 6.6 ps while every other
+unit closes its layout, and after a
 half-symbol slip the symbol synchronizer can deliver wrong symbols for up to 1.25 ambiguity
 blocks before it leaves DATA_VALID.
 
@@ -206,9 +206,9 @@ splits each hold path that crosses a unit boundary between the two units. Slack 
 | Code generator (`codegen`) | 11,437 cells, 1,405 µm², 46.0 % | +376.5 / +1,292.5 | +44.0 / +5.2 | 0 | met | `make pnr UNIT=codegen` |
 | Code loop (`dll`) | 13,364 cells, 1,653 µm², 44.0 % | +134.7 / +1,175.5 | +43.1 / +5.0 | 0 | met | `make pnr UNIT=dll` |
 | Carrier recovery (`carrier`) | 34,462 cells, 4,215 µm², 44.0 % | +391.8 / +1,278.3 | +14.2 / +3.1 | 0 | met | `make pnr UNIT=carrier` |
+| Symbol synchronizer (`symsync`) | 32,521 cells, 4,028 µm², 43.0 % | +255.6 / +950.0 | +13.8 / +3.2 | 0 | met | `make pnr UNIT=symsync` |
 | Supervisor, telemetry and host interface (`suphost`) | 31,173 cells, 3,897 µm², 48.0 % | +593.3 / +1,069.4 | +14.9 / +1.1 | 0 | met | `make pnr UNIT=suphost` |
 | Acquisition engine at 32 correlators (`acq`) | 48,941 cells, 6,881 µm², 46.0 % | +659.7 / +936.4 | +52.9 / -6.6 | 0 | hold missed at BC | `make pnr UNIT=acq PNR_PARAMS="AcqCorrelators 32"` |
-| Symbol synchronizer (`symsync`) | | | | | routing not finished when this release was cut | `make pnr UNIT=symsync` |
 
 ## Known issues
 
@@ -316,11 +316,8 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   repair left them at its 10 ps margin on estimated parasitics, and the extracted parasitics
   moved them by about 17 ps (doc/layout.rst). This is the first layout of the engine on the
   final port budget, and no ECO or second run was made.
-- The layout of the symbol synchronizer on the final port budget had not finished routing when
-  this release was cut, so it does not count as closed. It ran beside other layouts on the
-  24 GiB machine and was paused and restarted to keep the runs in memory. The whole design with
-  the units as hard macros was not attempted, because not every unit has closed. No KLayout
-  DRC or LVS was run.
+- The whole design with the units as hard macros was not attempted, because the acquisition
+  engine has not closed. No KLayout DRC or LVS was run.
 - The port budget assumes that the top-level clock tree delivers the edge to every unit's flops
   within the 50 ps clock uncertainty, as the whole design with the units as hard macros has
   not been built to show it.
