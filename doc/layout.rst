@@ -105,7 +105,9 @@ Slack and skew are in picoseconds, and the clock skew is the latency difference
 of the worst setup pair less reconvergence pessimism, without the 50 ps
 uncertainty. Run time is the sum of the flow steps, and memory is the largest
 peak of any step. Run times vary with the load of the shared machine, which ran
-three layouts at a time.
+three layouts at a time. The ``dll``, ``symsync`` and ``acq`` runs were stopped
+in detailed routing to keep the machine within memory and started again from
+their last finished step, so their run times leave out the stopped part.
 
 ======================= ================ ================ ================ ================
 Figure                  frontend         codegen          dll              carrier
