@@ -186,9 +186,9 @@ Synthesis figures are before placement, with ideal clocks and no wire delay.
 | Supervisor ordering, timeouts, bounded dropout detection and the lock-held flag | proved (abc pdr, unbounded) | `make formal` |
 | Code-generator chip accounting at a 4-stage and a 3-stage LFSR | proved (abc pdr, unbounded) | `make formal` |
 | Acquisition engine cells by module, engine synthesized alone | before this release 198,356 (code line 61,974, correlators 66,129, lanes 47,482, segment buffer 7,856); now 180,370 (code line 51,025, correlators 64,422, lanes 48,893, segment buffer 1,636 with two `fakeram7_64x21`); 30,469 at 32 correlators | flow synthesis of `apd_acq` with the config of `make synth` (doc/acq.rst) |
-| Cells and macros of the whole design | 304,837 cells, sixteen `fakeregfile_128x64` and two `fakeram7_64x21` | `make synth` |
-| Worst setup slack at the slow corner, 3.0 ns clock | +1,066 ps | `make synth` |
-| Gate-level reset from unknown values (Icarus, ASAP7 cell models, project macro models) | every control output and both data outputs known from the fifth reset cycle to 64 cycles after release | `make netlist_test` |
+| Cells and macros of the whole design, RTL of commit 1403017 (before this release's acquisition and carrier changes) | 321,642 cells, 18 macros (sixteen `fakeregfile_128x64` and two `fakeram7_64x21`) | `make synth` |
+| Worst setup slack at the slow corner, 3.0 ns clock, same netlist | +1,066.3 ps | `make synth` |
+| Gate-level reset from unknown values (Icarus, ASAP7 cell models, project macro models), same netlist | every control output and both data outputs known in all 76 checked cycles | `make netlist_test` |
 
 ## Layout results
 
@@ -325,11 +325,13 @@ Each line gives the issue and its reason. Tests marked `xfail` in a `tests.txt` 
   processor time grew from 8,299 s to 13,185 s, partly from the shared machine and partly from
   the comparison copy of the supervisor and host interface that every top-level test now
   simulates, so it may exceed the 30 minutes on 8 free cores that the project aims at.
-- The Verilator part of `make netlist_test` has not completed. Yosys flattened the
-  321,000-cell netlist in 470 s (3.8 GB) and the Verilator front end took 9.4 processor-minutes
-  and 8.5 GB, but the 496 MB C++ model did not finish compiling. The reset, APB, interrupt and
-  70 dB-Hz chain tests have not run on the netlist, so no RTL-to-netlist mismatch is known
-  either way.
+- `make netlist_test` now reads every macro of `syn/macros.txt` and runs to the Verilator
+  tests, but they had not all finished when this release was cut. On the `make synth` netlist
+  of commit 1403017, Yosys flattened the netlist and Verilator built the top and top_link
+  netlist models (the top model's front end took 8.5 GB). `top.top_apb_basic` and
+  `top_link.link_irq_races` passed on the netlist. The two reset tests and the 70 dB-Hz chain
+  test simulate at about 2,000 cycles/s, so each needs one to several hours, and had not
+  finished. The netlist of this release's final RTL was not synthesized.
 - The platform's own simulation model of `fakeram7_64x21` ORs a write into the old word, reads
   in a write cycle and drives unknown data while not selected. The engine assumes the
   behaviour of the project's macro model (rtl/macro_models), which the netlist checks use.
