@@ -114,6 +114,7 @@ OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make synth` | ASAP7 synthesis of the whole design and timing at the slow corner |
 | `make netlist_test` | gate-level check of the `make synth` netlist: a reset from unknown values in Icarus with the ASAP7 cell models, then the `netlist.txt` tests of the top benches in Verilator on the netlist flattened over the Liberty cell functions |
 | `make pnr UNIT=<unit>` | OpenROAD layout of one unit (`frontend`, `codegen`, `dll`, `carrier`, `symsync`, `suphost`, or `acq` with `PNR_PARAMS="AcqCorrelators 32"`) at 3.0 ns at the WC and BC corners; prints per-corner slack, cells, area, utilization, DRC and skew, and fails on a missing report or a missed target (doc/layout.rst) |
+| `make pnr_sta UNIT=<unit> PNR_DIR=<folder>` | times a routed unit again against the present `syn/constraints.sdc` and checks it as `make pnr` does |
 
 CI runs `.ci/run`, which installs what it needs (ccache among it), calls the test command, then
 `make coverage`, then `make mutants` for every unit, since every unit's own tests pass.
