@@ -193,13 +193,14 @@ Synthesis figures are before placement, with ideal clocks and no wire delay.
 
 ## Layout results
 
-`make pnr` lays out one unit at a time (doc/layout.rst). The whole design, about 305,000 cells
+`make pnr` lays out one unit at a time (doc/layout.rst). The whole design, about 320,000 cells
 after synthesis, cannot be routed flat on a 24 GiB machine, since a 60,000-cell ASAP7 block
 already needs about 18 GB. The acquisition engine is laid out at 32 correlators, the largest
 reduced size whose routing fits in the memory of one layout run. Every unit below was laid out
 on the RTL of commit 451b119, with the port timing of doc/interface.rst (Clocking), which
 splits each hold path that crosses a unit boundary between the two units. Slack is in ps at
-3.0 ns, WC then BC, and every TNS is zero.
+3.0 ns, WC then BC. Every TNS is zero except the acquisition engine's hold TNS at BC
+(-22.4 ps).
 
 | Unit | Cells, area, utilization | Setup WNS | Hold WNS | DRC | Result | Measured by |
 |---|---|---|---|---|---|---|
